@@ -1,0 +1,244 @@
+Hogchoker-BPU interface
+=======================
+
+The block has one clock, ``clk``, and one active-low asynchronous reset,
+``rst_n``. Every input is sampled and every output changes on the rising
+edge of ``clk``. The APB port runs on the same clock (``PCLK`` is
+``clk``) and the same reset. Virtual addresses are 48 bits and
+instructions are halfword-aligned, so bit 0 of every PC is zero.
+
+The design rules behind the values on these ports (hashes, training,
+history) are in the specification (``spec.rst``).
+
+Ports
+-----
+
+Clock, reset and status
+~~~~~~~~~~~~~~~~~~~~~~~
+
+=============  ===  =====  ====================================================
+Port           Dir  Width  Meaning
+=============  ===  =====  ====================================================
+``clk``        in   1      Core clock, 333 MHz in the reference flow
+``rst_n``      in   1      Asynchronous reset, active low
+``bpu_ready``  out  1      High from the first cycle in which resolve, flush,
+                           retire and APB transfers are accepted
+=============  ===  =====  ====================================================
+
+Fetch target (out)
+~~~~~~~~~~~~~~~~~~
+
+A block is transferred in a cycle in which ``ft_valid`` and ``ft_ready``
+are both high. At most one block is transferred per cycle.
+
+====================  =====  ===========================================================
+Port                  Width  Meaning
+====================  =====  ===========================================================
+``ft_valid``          1      A block is presented
+``ft_ready``          1      (in) The fetch unit takes the block
+``ft_hold``           4      (in) Bit ``t`` set: do not present thread ``t``
+``ft_tid``            2      Thread
+``ft_handle``         6      FTQ entry of the block
+``ft_start_pc``       48     First instruction of the block
+``ft_end_offset``     4      Halfword offset of the last instruction start in the block
+``ft_taken``          1      The block ends in a branch predicted taken
+``ft_next_pc``        48     Start of the thread's next block
+``ft_slot_valid``     2      Block slot present, slot 0 first in offset order
+``ft_slot_offset``    8      Offset of slot ``i`` in bits ``4*i+3:4*i``
+``ft_slot_type``      6      Type of slot ``i`` in bits ``3*i+2:3*i``
+``ft_slot_taken``     2      Predicted direction of slot ``i``
+====================  =====  ===========================================================
+
+``ft_hold`` must come from a register in the fetch unit and must not
+depend on ``ft_valid``. ``ft_valid`` is low in every cycle in which
+``ft_hold`` of the presented thread is high. A presented block that is
+not taken may be withdrawn (``ft_valid`` falls, or another thread is
+presented). The blocks of each thread are transferred in program order,
+each once, except that blocks discarded by a flush are never presented
+after the cycle in which the flush is processed.
+
+Resolve (in)
+~~~~~~~~~~~~
+
+One resolve per cycle, always accepted while ``bpu_ready`` is high. The
+backend sends one resolve for every executed branch of a block before it
+retires the block.
+
+==============  =====  ==================================================
+Port            Width  Meaning
+==============  =====  ==================================================
+``rs_valid``    1      A resolve is presented
+``rs_tid``      2      Thread
+``rs_handle``   6      Block handle
+``rs_offset``   4      Halfword offset of the branch in the block's window
+``rs_type``     3      Branch type
+``rs_rvc``      1      Compressed (2-byte) branch
+``rs_taken``    1      Outcome
+``rs_target``   48     Actual next PC of the branch
+==============  =====  ==================================================
+
+Training uses ``rs_taken`` of branches at the block's slot offsets. The
+type, compressed flag and target of a mispredicted branch reach the
+block through its flush.
+
+Flush (in)
+~~~~~~~~~~
+
+One flush per cycle, always accepted while ``bpu_ready`` is high.
+
+==============  =====  ==================================================
+Port            Width  Meaning
+==============  =====  ==================================================
+``fl_valid``    1      A flush is presented
+``fl_tid``      2      Thread
+``fl_kind``     2      0 mispredict, 1 replay, 2 restart, 3 not a branch
+``fl_handle``   6      Block that holds the instruction at ``fl_offset``
+``fl_offset``   4      Halfword offset of that instruction
+``fl_type``     3      Branch type (mispredict)
+``fl_rvc``      1      Compressed instruction (mispredict)
+``fl_taken``    1      Actual direction (mispredict)
+``fl_pc``       48     Redirect PC, where the thread continues
+==============  =====  ==================================================
+
+Flush kinds:
+
+mispredict
+   The branch at ``fl_offset`` resolved differently from the prediction
+   (direction, target or type, or a taken branch the BTB does not hold).
+   ``fl_pc`` is its actual next PC. The block keeps the instructions up
+   to and including the offset.
+
+replay
+   The instruction at ``fl_offset`` is fetched again. ``fl_pc`` is its
+   address. The block keeps the instructions before the offset.
+
+restart
+   The thread starts at ``fl_pc`` with empty history. Every block of the
+   thread is discarded and ``fl_handle``, ``fl_offset``, ``fl_type``,
+   ``fl_rvc`` and ``fl_taken`` are ignored. A thread is inactive after
+   reset until its first restart.
+
+not a branch
+   A block slot at ``fl_offset`` was predicted where no branch exists.
+   ``fl_pc`` is the next instruction after it. The block keeps the
+   instructions up to and including the offset, no history bit is pushed
+   for it, and the slot is removed from the BTB when the block retires.
+
+Retire (in)
+~~~~~~~~~~~
+
+One retire per cycle, always accepted while ``bpu_ready`` is high.
+
+==============  =====  ===========================================================
+Port            Width  Meaning
+==============  =====  ===========================================================
+``rt_valid``    1      A retire is presented
+``rt_tid``      2      Thread
+``rt_handle``   6      The thread's oldest block
+``rt_count``    5      Instructions of the block that retired (0 to 16)
+==============  =====  ===========================================================
+
+APB
+~~~
+
+A 32-bit APB4 completer on ``clk``.
+
+===============  ===  =====  ==============================================
+Port             Dir  Width  Meaning
+===============  ===  =====  ==============================================
+``apb_psel``     in   1      Select
+``apb_penable``  in   1      Access phase
+``apb_pwrite``   in   1      Write
+``apb_paddr``    in   12     Byte address
+``apb_pwdata``   in   32     Write data
+``apb_pstrb``    in   4      Byte strobes
+``apb_pprot``    in   3      Ignored
+``apb_prdata``   out  32     Read data
+``apb_pready``   out  1      High in the access phase once ``bpu_ready`` is high
+``apb_pslverr``  out  1      Error response
+===============  ===  =====  ==============================================
+
+Every access completes in its first access cycle once ``bpu_ready`` is
+high (no wait states). An access to an undefined address, or a write to
+a read-only register, completes with ``apb_pslverr`` high, reads as zero
+and changes nothing.
+
+Registers
+---------
+
+============  ===================  ====  ===========  ==================================================
+Offset        Name                 Type  Reset        Fields
+============  ===================  ====  ===========  ==================================================
+0x000         ``ID``               RO    0x48434250   Block identifier
+0x004         ``CTRL``             RW    0x0000000F   0 ``PRED_EN``, 1 ``TAGE_EN``, 2 ``RAS_EN``,
+                                                      3 ``AGE_EN``
+0x008         ``AGE_PERIOD``       RW    0x00000012   4:0 aging period exponent
+0x00C         ``STATUS``           mix   0x00000001   0 ``SWEEP_BUSY`` (RO), 1 ``ERR_HANDLE`` (W1C),
+                                                      2 ``ERR_ORDER`` (W1C)
+0x100+0x20t   ``RETIRED_T{t}``     RW    0            Retired instructions of thread t (64-bit)
+0x108+0x20t   ``COND_T{t}``        RW    0            Retired conditional branches of thread t
+0x110+0x20t   ``MISP_T{t}``        RW    0            Retired conditional mispredictions of thread t
+0x180         ``DROPPED``          RW    0            Training packets dropped
+0x188         ``OVERRIDES``        RW    0            TAGE overrides
+0x190         ``PROTO_ERR``        RW    0            Protocol errors
+============  ===================  ====  ===========  ==================================================
+
+Unused bits read as zero and ignore writes. Byte strobes apply to every
+writable field. ``STATUS.SWEEP_BUSY`` is set for the whole
+initialization sweep.
+
+Each 64-bit counter is two words, low word at the offset and high word at
+offset + 4. Reading the low word latches the counter's high word, and a
+following read of that counter's high word returns the latched value, so
+the pair is consistent. A read of a high word whose low word was not the
+last counter low word read returns the live high word. A write to either
+word sets that word. When a write and an increment meet in one cycle the
+write wins and that cycle's increment is lost.
+
+The counters wrap at 2^64. ``PROTO_ERR`` increments by the number of
+erroneous transactions in a cycle (up to three).
+
+``CTRL.PRED_EN`` applies to every block granted in or after the cycle of
+the write's access phase. With it clear every BTB lookup is a miss, so
+every block runs to the end of its window, pushes no history and is not
+taken. Training continues.
+
+Where requests meet
+-------------------
+
+=========================================================  =====================================================
+Requests in one cycle                                       Outcome
+=========================================================  =====================================================
+Flush of thread t and a fetch-target transfer of thread t   The transfer happens. The fetch unit drops the block
+                                                            if it is younger than the flushed block. From the
+                                                            next cycle discarded blocks are not presented.
+Flush of thread t and a grant of thread t                   The granted block is killed in the next cycle and
+                                                            never reaches the FTQ. Thread t is next granted two
+                                                            cycles after the flush at the earliest.
+Flush and resolve of one thread                             The resolve is applied first, then the flush. A
+                                                            resolved bit outside the new cut is cleared. A
+                                                            resolve of a block the flush discards is dropped
+                                                            with it and is not an error.
+Flush and retire of one thread                              The flush is applied first. If it names the retired
+                                                            block, training sees its new cut and record.
+Resolve and retire of one block                             The resolve is applied first and trains.
+Retire freeing an entry and an allocation                   The freed entry is free from the cycle after the
+                                                            FTQ processes the retire (see spec, Fetch-target
+                                                            queue).
+Prediction read and buffered write on one row               The write waits. The read returns the old value.
+Initialization sweep and any other table write              Nothing else is written during the sweep.
+APB write to a counter and its increment                    The write wins.
+Two flushes of one thread in consecutive cycles             Each is processed in turn. The second repair
+                                                            replaces the first.
+=========================================================  =====================================================
+
+Reset
+-----
+
+``rst_n`` resets the whole block. While the internal reset is asserted,
+and until ``bpu_ready`` rises, ``ft_valid`` and ``apb_pready`` are low
+and resolve, flush and retire inputs are ignored. A transfer in the
+first cycle with ``bpu_ready`` high is taken. After reset every thread
+is inactive, the counters and ``STATUS`` error bits are zero, ``CTRL``
+and ``AGE_PERIOD`` hold their reset values, and the initialization sweep
+runs for 1,024 cycles.

@@ -1,0 +1,452 @@
+Hogchoker-BPU specification
+===========================
+
+Hogchoker-BPU predicts one 32-byte fetch block per cycle for a four-thread
+SMT RV64GC core. Each cycle the arbiter picks a thread, the BTB and the
+bimodal base are read at that thread's PC, and one cycle later a fast
+prediction gives the block's end, its branches and the next PC. The block
+then passes two more stages and is written into the fetch-target queue
+(FTQ), which the fetch unit drains. The backend reports branch outcomes
+(resolve), redirects (flush) and retirements. A flush restores the
+thread's history from the block's checkpoint, and a retirement trains the
+tables through a small write buffer.
+
+This page is the reference for the design and for the reference model.
+Everything seen at the ports and registers is in the interface
+specification (``interface.rst``). Numbers and field layouts are in
+``rtl/include/hc_params.vh``.
+
+This release contains the arbiter, the BTB, the bimodal base, the
+per-thread history buffer, the FTQ, training and the register block. The
+seven tagged tables, the folded histories, the TAGE override and the
+return stacks are described in the plan but not built. Until they are,
+the final prediction equals the fast prediction, the ``TAGE_EN``,
+``RAS_EN`` and ``AGE_EN`` control bits have no effect, and a return is
+predicted with the target held in its BTB slot.
+
+Terms
+-----
+
+Window
+   An aligned 32-byte region, ``pc[47:5]``. Offsets inside a window count
+   halfwords, ``pc[4:1]``, from 0 to 15.
+
+Block
+   The unit of prediction. It starts at any halfword of a window and ends
+   at the first branch predicted taken, or at offset 15.
+
+Slot
+   One of the two branch records of a BTB entry. A slot holds an offset,
+   a type, a compressed flag and a target.
+
+Handle
+   The index of the FTQ entry that holds a block, 0 to 63.
+
+Thread ID
+   ``tid``, 0 to 3.
+
+Branch types are numbered as in the table below. Only conditional
+branches use the direction predictor. Every other type is always taken.
+
+====  ===============  =================================================
+Code  Type             RISC-V instructions
+====  ===============  =================================================
+0     conditional      ``b*``, ``c.beqz``, ``c.bnez``
+1     jump             ``jal``/``c.j`` with ``rd`` = ``x0``
+2     call             ``jal`` with ``rd`` = ``x1`` or ``x5``
+3     return           ``jalr``/``c.jr`` with ``rd`` = ``x0``, ``rs1`` = ``x1`` or ``x5``
+4     indirect jump    any other ``jalr``/``c.jr`` with ``rd`` = ``x0``
+5     indirect call    ``jalr``/``c.jalr`` with ``rd`` = ``x1`` or ``x5``
+====  ===============  =================================================
+
+Pipeline
+--------
+
+A block granted in cycle ``g`` moves through four stages.
+
+=====  ======  ==============================================================
+Stage  Cycle   Work
+=====  ======  ==============================================================
+s0     g       The arbiter grants one thread and drives its PC. The four
+               BTB ways and the bimodal row are read.
+s1     g+1     Tag and thread compare, slot order, directions, end offset
+               and next PC (the fast prediction). The next PC returns to
+               the s0 mux, so the same thread can be granted in ``g+1``.
+               The thread's history buffer and path history take the
+               block's bits at the end of the cycle.
+s2     g+2     Final prediction (equal to the fast one in this release).
+s3     g+3     The block is written into the FTQ at the end of the cycle.
+=====  ======  ==============================================================
+
+A taken branch that hits in the BTB therefore costs no bubble. The s1 to
+s0 loop (RAM clock-to-output, compare, slot select, target mux, thread
+mux, index, RAM setup) is the critical path of the block.
+
+Arbiter
+~~~~~~~
+
+Each thread has a next PC, an active flag and an FTQ usage count. A
+thread is eligible in cycle ``x`` when all of the following hold:
+
+* it is active and the initialization sweep has finished,
+* the FTQ is not processing a flush of that thread in ``x`` (a flush
+  presented in ``x-1``),
+* its credit allows one more block (below).
+
+Among eligible threads the arbiter grants round robin, starting after
+the thread granted last. A thread that stays eligible is granted within
+four cycles.
+
+The next PC of a thread is taken, in priority order, from a flush being
+processed for it, from the s1 fast prediction of its block granted in
+the previous cycle, and from the held value.
+
+Credit
+~~~~~~
+
+Let ``U(t)`` be the number of FTQ entries that thread ``t`` holds plus
+its blocks in s1, s2 and s3. A block granted in ``g`` counts from
+``g+1``. An entry counts from the cycle after its allocation until the
+cycle in which it is freed. A killed block stops counting in the cycle
+after the kill. Thread ``t`` may be granted in a cycle only if
+
+* ``U(t) < 32``, and
+* ``max(U(t)+1, 8) + sum over u != t of max(U(u), 8) <= 64``.
+
+The second rule reserves eight entries for every thread, so a thread
+that retires nothing (for example one waiting for an interrupt) can
+never take the entries another thread needs to make progress. Together
+the rules keep ``sum U <= 64``, so a block that reaches s3 always finds a
+free entry.
+
+Fast prediction (s1)
+~~~~~~~~~~~~~~~~~~~~
+
+The BTB set and tag, and the bimodal index, are hashed from the block's
+start PC ``pc`` and its thread ID::
+
+   btb_set  = pc[14:5] ^ {tid, 8'b0}
+   btb_tag  = pc[26:15] ^ pc[38:27]
+   bim_idx  = {pc[15:5] ^ pc[26:16], tid}
+   bim_row  = bim_idx[12:4]       (bimodal RAM row)
+   bim_ent  = bim_idx[3:0]        (entry in the row, bits 4*bim_ent+3 : 4*bim_ent)
+
+A way hits when its entry is valid and its thread ID and tag match. If
+several ways hit, the lowest hitting way is used alone. When the
+predictor is disabled (``CTRL.PRED_EN`` = 0, sampled in s1) every lookup
+is treated as a miss.
+
+A slot of the hitting entry is *in the window* when it is valid and its
+offset is at least the block's start offset ``pc[4:1]``. The slots in
+the window are taken in offset order. Should both slots hold the same
+offset, slot 1 is ignored. Each slot's direction is taken for a
+non-conditional type. For a conditional slot it is bit 1 of the bimodal
+counter of that slot (counter 0 is entry bits 1:0 and belongs to slot
+0, counter 1 is bits 3:2 and belongs to slot 1).
+
+The first slot in offset order that is taken ends the block. Then
+
+* the end offset is that slot's offset, the block is taken and the next
+  PC is the slot's target,
+* otherwise the end offset is 15, the block is not taken and the next
+  PC is the start of the next window, ``{pc[47:5] + 1, 5'b0}``.
+
+A slot target is rebuilt from the slot's low target bits and its region
+delta::
+
+   target[47:21] = pc[47:21] + {0 for 00, +1 for 01, -1 for 11}
+   target[20:1]  = slot target bits
+   target[0]     = 0
+
+The slots of the block are the slots in the window whose offset is at
+most the end offset. These are the slots reported at the fetch-target
+port, in offset order.
+
+History
+~~~~~~~
+
+Each thread has a 1,024-bit circular history buffer ``ghist``, a 10-bit
+head pointer ``head`` and a 16-bit path history ``path``. Pushing bit
+``b`` writes ``ghist[head] = b`` and then increments ``head`` (modulo
+1,024). The newest bit is therefore ``ghist[head-1]``.
+
+In s1 the block pushes one bit per conditional slot of the block, in
+offset order: 0 for a not-taken slot and 1 for the taken one. A block
+pushes 0, 1 or 2 bits. If the block is taken (any type), the path
+history shifts in two bits of the taken branch's address
+``bpc = {pc[47:5], end_offset, 1'b0}``::
+
+   path = {path[13:0], bpc[2:1] ^ bpc[6:5]}
+
+The checkpoint of a block holds ``head`` and ``path`` as they were
+before the block's own bits.
+
+Kills
+~~~~~
+
+A flush presented in cycle ``c`` is processed in ``c+1``. In ``c+1`` the
+thread's blocks in s1, s2 and s3 (granted in ``c``, ``c-1`` and ``c-2``)
+are killed: they never reach the FTQ and return their credit. Blocks
+granted earlier are in the FTQ by then and are discarded there. The
+thread is not granted in ``c+1`` and may be granted again from ``c+2``,
+with its repaired history and the redirect PC.
+
+Fetch-target queue
+------------------
+
+The FTQ has 64 entries shared by the four threads. A free bitmap holds
+the free entries. The block in s3 takes the lowest-numbered free entry.
+An entry freed in cycle ``x`` (by a retire or by a flush discard) can be
+allocated from ``x+1``. Every thread keeps a ring of its entries in
+program order with three positions: tail (next allocation), fetch (next
+block to present) and head (oldest block, next to retire).
+
+Each entry holds, split by reader so that every part is a one-read,
+one-write RAM:
+
+============  =============================================  ============  =================
+Part          Contents                                       Written       Read
+============  =============================================  ============  =================
+Payload       start PC, end offset, taken, next PC, slots    s3            fetch side
+Checkpoint    ``head``, ``path``, start PC, both slots'      s3            flush
+              valid, offset, type, compressed flag and
+              direction
+Snapshot      BTB hit, hit way, valid bits of the four       s3            retire
+              ways, hit entry (77 bits), bimodal entry,
+              physical slot of each block slot
+Flush record  kind, offset, type, compressed flag, taken,    flush         retire
+              redirect PC
+============  =============================================  ============  =================
+
+Flops per entry hold the allocation state (valid, thread, fetched), a
+resolved bit and a taken bit for each block slot, and the cut (valid,
+offset, inclusive).
+
+Fetch side
+~~~~~~~~~~
+
+The fetch side presents one block per cycle. It chooses round robin
+among threads that have blocks not yet transferred and whose
+``ft_hold`` bit is low. The blocks of one thread are presented in
+program order. A block is transferred when ``ft_valid`` and ``ft_ready``
+are both high. ``ft_valid`` is never high while ``ft_hold`` of the
+presented thread is high, so a block that was presented but not taken
+can be withdrawn and presented later.
+
+Port processing
+~~~~~~~~~~~~~~~
+
+The FTQ processes the resolve, flush and retire of cycle ``c`` in
+``c+1``, in that order. A handle is *live* for thread ``t`` in cycle
+``c`` when its entry is allocated to ``t``, its block was transferred on
+the fetch-target port in ``c`` or earlier, and no earlier retire or
+flush removed it.
+
+Resolve
+   A resolve of a live handle at an offset that equals the offset of one
+   of the block's slots sets that slot's resolved bit and records the
+   taken bit. A resolve at any other offset, or at an offset outside the
+   block's cut, changes nothing and is not an error.
+
+Flush
+   A mispredict, replay or not-a-branch flush of a live handle:
+
+   * discards every younger block of the thread and frees its entry,
+   * sets the cut of the named block: inclusive of the offset for a
+     mispredict or not-a-branch flush, exclusive for a replay,
+   * clears the resolved bits of slots outside the new cut,
+   * stores the flush record (kind, offset, type, compressed flag,
+     taken, redirect PC), replacing an earlier record,
+   * sets the thread's tail and fetch positions just after the named
+     block,
+   * repairs the thread's history and PC (below).
+
+   A restart flush ignores the handle. It discards every block of the
+   thread, clears its history buffer, head and path to zero, makes the
+   thread active and sets its PC to the redirect PC.
+
+Retire
+   A retire of the thread's oldest live block frees its entry and sends
+   it to training. The entry's resolved bits, taken bits, cut and flush
+   record are those after the same cycle's resolve and flush.
+
+A slot is *inside the cut* when the block has no cut, or its offset is
+at most the cut offset (inclusive cut) or below it (exclusive cut).
+
+Protocol errors
+~~~~~~~~~~~~~~~
+
+A resolve, mispredict, replay or not-a-branch flush, or retire whose
+handle is not live for its thread sets ``STATUS.ERR_HANDLE``. A retire
+of a live handle that is not the thread's oldest block sets
+``STATUS.ERR_ORDER``. The transaction changes nothing else, and the
+protocol-error counter increments once per erroneous transaction.
+
+Flush repair
+------------
+
+A flush of block ``B`` at offset ``o`` rebuilds the thread's history from
+``B``'s checkpoint in the processing cycle:
+
+#. ``head`` and ``path`` are restored from the checkpoint.
+#. For each checkpointed conditional slot of ``B`` with offset below
+   ``o``, in offset order, its direction as predicted is pushed. These
+   branches were predicted correctly, or an earlier flush would have cut
+   the block before them.
+#. For a mispredict flush whose type is conditional, the flush's taken
+   bit is pushed. A replay or not-a-branch flush pushes nothing for the
+   offset.
+#. For a mispredict flush that is taken, ``path`` shifts in the branch
+   address bits as in s1, with ``bpc = {start_pc[47:5], o, 1'b0}``.
+#. The thread's next PC becomes the flush's redirect PC.
+
+Bits of the history buffer beyond the restored ``head`` keep their old
+values. They are older than 1,024 pushes from any later reader's view or
+are overwritten before they are read.
+
+Training
+--------
+
+hc_upd trains one retired block per cycle in three stages. For a retire
+presented in cycle ``c``:
+
+=====  =======  ==========================================================
+Stage  Cycle    Work
+=====  =======  ==========================================================
+u1     c+1      The FTQ reads the entry (snapshot, flush record and flops)
+               and frees it.
+u2     c+2      The packet is computed.
+u3     c+3      The packet is enqueued into the write buffer, or dropped
+               if the buffer holds four packets at the start of the cycle.
+=====  =======  ==========================================================
+
+A packet holds at most one BTB write and one bimodal write. A packet
+with no write is not enqueued, is not a drop and is not counted.
+
+Recent rows
+~~~~~~~~~~~
+
+The snapshot was read at prediction time and can be stale. For each table
+hc_upd keeps the values written by the last eight accepted packets,
+newest first (BTB: set, way and the full 77-bit entry after the write;
+bimodal: the 13-bit index and the 4-bit entry after the write). A packet
+computed in u2 sees every packet accepted earlier, including the one
+accepted in the same cycle. A dropped packet leaves no record. When
+several records match, the newest is used.
+
+BTB view
+~~~~~~~~
+
+For the block's set ``S``, the view of way ``w`` is the newest record
+for ``(S, w)`` if there is one. Otherwise it is the snapshot entry if
+``w`` is the snapshot's hit way, or an entry whose valid bit is the
+snapshot's valid bit of ``w`` and whose other fields match nothing.
+
+The *window way* is the lowest way whose view is valid and holds the
+block's thread ID and tag.
+
+BTB update
+~~~~~~~~~~
+
+The flush record decides the BTB write. Let ``o``, ``type``, ``rvc``,
+``taken`` and ``target`` be its fields. A target is *storable* when
+``target[47:21] - start_pc[47:21]`` is -1, 0 or +1.
+
+Not-a-branch record
+   If the window way exists and a valid slot at offset ``o`` is in its
+   view, that slot's valid bit is cleared (mask: the slot's valid bit).
+
+Mispredict record, slot at ``o`` exists in the window way's view
+   If the slot's type or compressed flag differ from the record, or the
+   record is taken, not a return, and its target differs from the
+   slot's target (rebuilt as in s1), the slot is rewritten. If the
+   target is storable, type, compressed flag, delta and target bits are
+   written (mask: slot bits 29:0 without the offset field, that is
+   type, compressed flag, delta and target). If it is not storable, the
+   slot's valid bit is cleared.
+
+Mispredict record, taken, no slot at ``o``, window way exists, storable
+   The first invalid slot of the view (slot 0, then slot 1) is written;
+   if both are valid, the slot with the larger offset is replaced. The
+   whole slot is written (valid, offset, type, compressed flag, delta,
+   target; mask: that slot's 31 bits).
+
+Mispredict record, taken, no window way, storable
+   A new entry is allocated in the lowest way whose view is invalid, or
+   else in way ``lfsr[1:0]``. The whole entry is written: valid, thread
+   ID, tag, slot 0 as above, slot 1 invalid (mask: all 77 bits). The
+   LFSR advances once for every such allocation.
+
+In every other case (replay record, no record, not-taken branch without
+a slot, target not storable for an insert) nothing is written to the
+BTB.
+
+The LFSR is 16 bits, reset to ``0xACE1``, and advances as a Galois LFSR:
+``lfsr = (lfsr >> 1) ^ (lfsr[0] ? 0xB400 : 0)``. The victim uses the
+value before the advance.
+
+Bimodal update
+~~~~~~~~~~~~~~
+
+The base entry is the newest bimodal record for the block's 13-bit
+index, or else the snapshot's bimodal entry. Then:
+
+* every conditional block slot (type from the snapshot) that is resolved
+  and inside the cut moves its counter one step toward its outcome,
+  saturating at 0 and 3,
+* when the BTB update writes a new slot (insert or allocation) with type
+  conditional, that slot's counter is set to 2 (weakly taken), and this
+  wins over the step above.
+
+Counter ``i`` belongs to physical slot ``i`` of the BTB entry. The write
+covers only counters whose value changed (two mask bits per counter). If
+none changed there is no bimodal write.
+
+Statistics
+~~~~~~~~~~
+
+At u2 every retired block adds to its thread's counters:
+
+* retired instructions: the retire's instruction count,
+* retired conditional branches: the block's conditional slots that are
+  resolved and inside the cut, plus one if the flush record is a
+  conditional mispredict at an offset without a block slot,
+* retired conditional mispredictions: one if the flush record is a
+  mispredict of type conditional.
+
+A not-taken conditional branch that the BTB does not hold is not seen
+by the predictor and is not counted.
+
+Write buffer
+~~~~~~~~~~~~
+
+The buffer is a FIFO of four packets. Only the oldest packet issues
+writes. In each cycle after its enqueue cycle, each of its remaining
+writes goes to its table unless the prediction in s0 reads the same row
+of that table in that cycle (for the BTB, the same set). The packet
+leaves at the end of the cycle in which its last write goes, and its
+place is free from the next cycle. A write therefore never meets a read
+of the same row, and reads never see the buffer.
+
+Initialization sweep
+--------------------
+
+After every reset the sweep writes every row of every table, one row per
+cycle, rows 0 to 1,023: every BTB way row with all zeros (invalid), and
+bimodal rows 0 to 511 with every counter at 1 (``0x5555...``). It takes
+1,024 cycles and starts in the first cycle after the internal reset.
+During the sweep ``STATUS.SWEEP_BUSY`` is set, no thread is granted, the
+write buffer is empty (nothing can retire) and flushes are accepted, so a
+restart flush during the sweep activates its thread, which is first
+granted after the sweep.
+
+Reset
+-----
+
+There is one clock and one active-low asynchronous reset ``rst_n``,
+synchronized on deassertion by a two-flop reset synchronizer. Every
+control flop is reset. The tables hold random values after power-up and
+are cleared by the sweep. ``bpu_ready`` rises in the first cycle in
+which the resolve, flush and retire ports and APB are accepted. Before
+that, ``ft_valid`` and ``apb_pready`` are low and the input ports are
+ignored.

@@ -1,0 +1,57 @@
+// DPI-C entry points of the reference model, called by the testbench once per event
+#ifndef HC_MODEL_DPI_H
+#define HC_MODEL_DPI_H
+
+#include "svdpi.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+// Every call returns 0 when the event agrees with the model. A non-zero value
+// means a mismatch; the model has already printed cycle, expected and seen.
+
+// Reset and run control
+int hcm_reset(int seed);
+int hcm_cycle(long long cycle);
+int hcm_ctrl_write(int ctrl);
+
+// Prediction events, in this order within a cycle
+int hcm_grant(int tid, long long pc);
+int hcm_alloc(int tid, int handle);
+int hcm_fetch(int tid, int handle, long long start_pc, int end_offset, int taken,
+              long long next_pc, int slot_valid, int slot_offset, int slot_type,
+              int slot_taken);
+
+// Training events: buffer decision first, then the table writes of the cycle
+int hcm_packet(int enqueued, int dropped);
+int hcm_btb_write(int way_enable, int row, const svBitVecVal *data,
+                  const svBitVecVal *mask, int sweep);
+int hcm_bim_write(int row, const svBitVecVal *data, const svBitVecVal *mask,
+                  int sweep);
+
+// Port inputs of the cycle, in this order
+int hcm_resolve(int tid, int handle, int offset, int type, int rvc, int taken,
+                long long target);
+int hcm_flush(int tid, int kind, int handle, int offset, int type, int rvc,
+              int taken, long long pc);
+int hcm_retire(int tid, int handle, int count);
+
+// End of cycle: checks what must have happened by now
+int hcm_end_cycle(void);
+
+// Counters as the register block should show them once training is idle.
+// index: 3*t + 0 retired instructions, 3*t + 1 conditional branches,
+// 3*t + 2 conditional mispredictions (t = 0..3), 12 dropped packets,
+// 13 overrides, 14 protocol errors.
+long long hcm_counter(int index);
+
+// Sticky STATUS error bits as the model has them (bit 1 ERR_HANDLE, bit 2 ERR_ORDER)
+int hcm_status_errors(void);
+int hcm_clear_errors(int w1c);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
