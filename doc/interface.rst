@@ -40,7 +40,7 @@ Port                  Width  Meaning
 ``ft_tid``            2      Thread
 ``ft_handle``         6      FTQ entry of the block
 ``ft_start_pc``       48     First instruction of the block
-``ft_end_offset``     4      Halfword offset of the last instruction start in the block
+``ft_end_offset``     4      Offset of the taken slot, or 15 for a block that is not taken
 ``ft_taken``          1      The block ends in a branch predicted taken
 ``ft_next_pc``        48     Start of the thread's next block
 ``ft_slot_valid``     2      Block slot present, slot 0 first in offset order
@@ -54,8 +54,9 @@ depend on ``ft_valid``. ``ft_valid`` is low in every cycle in which
 ``ft_hold`` of the presented thread is high. A presented block that is
 not taken may be withdrawn (``ft_valid`` falls, or another thread is
 presented). The blocks of each thread are transferred in program order,
-each once, except that blocks discarded by a flush are never presented
-after the cycle in which the flush is processed.
+each once. A block discarded by a flush presented in cycle ``c`` is never
+presented from ``c+1`` on. Fields other than ``ft_valid`` are undefined
+while ``ft_valid`` is low.
 
 Resolve (in)
 ~~~~~~~~~~~~
@@ -159,7 +160,7 @@ Port             Dir  Width  Meaning
 ===============  ===  =====  ==============================================
 
 Every access completes in its first access cycle once ``bpu_ready`` is
-high (no wait states). An access to an undefined address, or a write to
+high (no wait states). Address bits 1:0 are ignored. An access to an undefined address, or a write to
 a read-only register, completes with ``apb_pslverr`` high, reads as zero
 and changes nothing.
 
@@ -183,7 +184,10 @@ Offset        Name                 Type  Reset        Fields
 0x190         ``PROTO_ERR``        RW    0            Protocol errors
 ============  ===================  ====  ===========  ==================================================
 
-Unused bits read as zero and ignore writes. Byte strobes apply to every
+Every counter is 64 bits wide. Unused bits read as zero and ignore
+writes. When an error sets a ``STATUS`` bit in the cycle of a W1C write
+to it, the bit stays set. ``OVERRIDES`` stays at zero in this release,
+which has no TAGE override. Byte strobes apply to every
 writable field. ``STATUS.SWEEP_BUSY`` is set for the whole
 initialization sweep.
 
@@ -191,12 +195,22 @@ Each 64-bit counter is two words, low word at the offset and high word at
 offset + 4. Reading the low word latches the counter's high word, and a
 following read of that counter's high word returns the latched value, so
 the pair is consistent. A read of a high word whose low word was not the
-last counter low word read returns the live high word. A write to either
-word sets that word. When a write and an increment meet in one cycle the
+last counter low word read returns the live high word. A write does not
+change the latched value. A write to either word sets that word. When a write and an increment meet in one cycle the
 write wins and that cycle's increment is lost.
 
 The counters wrap at 2^64. ``PROTO_ERR`` increments by the number of
-erroneous transactions in a cycle (up to three).
+erroneous transactions in a cycle (up to three). For a transaction
+presented in cycle ``c`` the counters change at the end of the cycle
+below, and a read shows the change from the next cycle on.
+
+===================================  ==========
+Counter                              Changes in
+===================================  ==========
+``PROTO_ERR`` and ``STATUS`` errors  ``c+1``
+``RETIRED``, ``COND``, ``MISP``      ``c+2``
+``DROPPED``                          ``c+3``
+===================================  ==========
 
 ``CTRL.PRED_EN`` applies to every block granted in or after the cycle of
 the write's access phase. With it clear every BTB lookup is a miss, so
@@ -220,7 +234,9 @@ Flush and resolve of one thread                             The resolve is appli
                                                             resolve of a block the flush discards is dropped
                                                             with it and is not an error.
 Flush and retire of one thread                              The flush is applied first. If it names the retired
-                                                            block, training sees its new cut and record.
+                                                            block, training sees its new cut and record. If it
+                                                            discards the retired block (a restart), the retire
+                                                            is a protocol error.
 Resolve and retire of one block                             The resolve is applied first and trains.
 Retire freeing an entry and an allocation                   The freed entry is free from the cycle after the
                                                             FTQ processes the retire (see spec, Fetch-target
@@ -228,8 +244,8 @@ Retire freeing an entry and an allocation                   The freed entry is f
 Prediction read and buffered write on one row               The write waits. The read returns the old value.
 Initialization sweep and any other table write              Nothing else is written during the sweep.
 APB write to a counter and its increment                    The write wins.
-Two flushes of one thread in consecutive cycles             Each is processed in turn. The second repair
-                                                            replaces the first.
+Two flushes of one thread in consecutive cycles             Each is processed in turn. The second repair, if
+                                                            it has no protocol error, replaces the first.
 =========================================================  =====================================================
 
 Reset

@@ -90,12 +90,12 @@ thread is eligible in cycle ``x`` when all of the following hold:
 
 * it is active and the initialization sweep has finished,
 * the FTQ is not processing a flush of that thread in ``x`` (a flush
-  presented in ``x-1``),
+  without protocol error presented in ``x-1``),
 * its credit allows one more block (below).
 
 Among eligible threads the arbiter grants round robin, starting after
-the thread granted last. A thread that stays eligible is granted within
-four cycles.
+the thread granted last (thread 0 first after reset). A thread that
+stays eligible is granted within four cycles.
 
 The next PC of a thread is taken, in priority order, from a flush being
 processed for it, from the s1 fast prediction of its block granted in
@@ -106,9 +106,9 @@ Credit
 
 Let ``U(t)`` be the number of FTQ entries that thread ``t`` holds plus
 its blocks in s1, s2 and s3. A block granted in ``g`` counts from
-``g+1``. An entry counts from the cycle after its allocation until the
-cycle in which it is freed. A killed block stops counting in the cycle
-after the kill. Thread ``t`` may be granted in a cycle only if
+``g+1``. An entry counts from the cycle after its allocation up to and
+including the cycle in which it is freed. A killed block stops counting
+in the cycle after the kill. Thread ``t`` may be granted in a cycle only if
 
 * ``U(t) < 32``, and
 * ``max(U(t)+1, 8) + sum over u != t of max(U(u), 8) <= 64``.
@@ -133,8 +133,9 @@ start PC ``pc`` and its thread ID::
 
 A way hits when its entry is valid and its thread ID and tag match. If
 several ways hit, the lowest hitting way is used alone. When the
-predictor is disabled (``CTRL.PRED_EN`` = 0, sampled in s1) every lookup
-is treated as a miss.
+predictor is disabled (``CTRL.PRED_EN`` = 0, sampled in s1) the
+prediction treats every lookup as a miss, but the training snapshot
+still records the true lookup (hit, way, valid bits and entry).
 
 A slot of the hitting entry is *in the window* when it is valid and its
 offset is at least the block's start offset ``pc[4:1]``. The slots in
@@ -160,7 +161,8 @@ delta::
 
 The slots of the block are the slots in the window whose offset is at
 most the end offset. These are the slots reported at the fetch-target
-port, in offset order.
+port, in offset order. The offset, type and direction fields of a slot
+that is not valid are zero, at the port and in the FTQ bundles.
 
 History
 ~~~~~~~
@@ -184,12 +186,14 @@ before the block's own bits.
 Kills
 ~~~~~
 
-A flush presented in cycle ``c`` is processed in ``c+1``. In ``c+1`` the
-thread's blocks in s1, s2 and s3 (granted in ``c``, ``c-1`` and ``c-2``)
+A flush without protocol error presented in cycle ``c`` is processed in
+``c+1``. In ``c+1`` the thread's blocks in s1, s2 and s3 (granted in ``c``, ``c-1`` and ``c-2``)
 are killed: they never reach the FTQ and return their credit. Blocks
 granted earlier are in the FTQ by then and are discarded there. The
 thread is not granted in ``c+1`` and may be granted again from ``c+2``,
-with its repaired history and the redirect PC.
+with its repaired history and the redirect PC. The history push of the
+killed s1 block in ``c+1`` does not happen, because the repair wins over
+it. A flush with a protocol error kills nothing.
 
 Fetch-target queue
 ------------------
@@ -229,7 +233,9 @@ The fetch side presents one block per cycle. It chooses round robin
 among threads that have blocks not yet transferred and whose
 ``ft_hold`` bit is low. The blocks of one thread are presented in
 program order. A block is transferred when ``ft_valid`` and ``ft_ready``
-are both high. ``ft_valid`` is never high while ``ft_hold`` of the
+are both high. A block written into the FTQ at the end of cycle ``x`` can
+be presented from ``x+1`` at the earliest. The testbench does not
+predict the thread order on the port, only each thread's program order. ``ft_valid`` is never high while ``ft_hold`` of the
 presented thread is high, so a block that was presented but not taken
 can be withdrawn and presented later.
 
@@ -237,7 +243,11 @@ Port processing
 ~~~~~~~~~~~~~~~
 
 The FTQ processes the resolve, flush and retire of cycle ``c`` in
-``c+1``, in that order. A handle is *live* for thread ``t`` in cycle
+``c+1``, in that order. A transaction is judged against the state left
+by the transactions before it in that order, so a retire whose block a
+same-cycle flush discarded (a restart, for example) is a protocol
+error. The backend therefore presents the retire of a thread's last
+good block before, not with, the restart that follows a trap. A handle is *live* for thread ``t`` in cycle
 ``c`` when its entry is allocated to ``t``, its block was transferred on
 the fetch-target port in ``c`` or earlier, and no earlier retire or
 flush removed it.
@@ -256,7 +266,7 @@ Flush
      mispredict or not-a-branch flush, exclusive for a replay,
    * clears the resolved bits of slots outside the new cut,
    * stores the flush record (kind, offset, type, compressed flag,
-     taken, redirect PC), replacing an earlier record,
+     taken, redirect PC), replacing an earlier record of the block,
    * sets the thread's tail and fetch positions just after the named
      block,
    * repairs the thread's history and PC (below).
@@ -269,6 +279,15 @@ Retire
    A retire of the thread's oldest live block frees its entry and sends
    it to training. The entry's resolved bits, taken bits, cut and flush
    record are those after the same cycle's resolve and flush.
+
+The backend names an offset inside the block's kept range: at or after
+the start offset, at or before the end offset, and inside an earlier
+cut of the block. The design does not check this, and a flush outside
+that range is applied as described (the cut moves to the new offset).
+
+Every block that the backend received and that was not discarded must
+be retired, in order, including a block left empty by a replay at its
+start offset (with a count of 0).
 
 A slot is *inside the cut* when the block has no cut, or its offset is
 at most the cut offset (inclusive cut) or below it (exclusive cut).
@@ -290,9 +309,7 @@ A flush of block ``B`` at offset ``o`` rebuilds the thread's history from
 
 #. ``head`` and ``path`` are restored from the checkpoint.
 #. For each checkpointed conditional slot of ``B`` with offset below
-   ``o``, in offset order, its direction as predicted is pushed. These
-   branches were predicted correctly, or an earlier flush would have cut
-   the block before them.
+   ``o``, in offset order, its direction as predicted is pushed.
 #. For a mispredict flush whose type is conditional, the flush's taken
    bit is pushed. A replay or not-a-branch flush pushes nothing for the
    offset.
@@ -314,10 +331,10 @@ presented in cycle ``c``:
 Stage  Cycle    Work
 =====  =======  ==========================================================
 u1     c+1      The FTQ reads the entry (snapshot, flush record and flops)
-               and frees it.
+                and frees it.
 u2     c+2      The packet is computed.
 u3     c+3      The packet is enqueued into the write buffer, or dropped
-               if the buffer holds four packets at the start of the cycle.
+                if the buffer holds four packets at the start of the cycle.
 =====  =======  ==========================================================
 
 A packet holds at most one BTB write and one bimodal write. A packet
@@ -327,9 +344,12 @@ Recent rows
 ~~~~~~~~~~~
 
 The snapshot was read at prediction time and can be stale. For each table
-hc_upd keeps the values written by the last eight accepted packets,
-newest first (BTB: set, way and the full 77-bit entry after the write;
-bimodal: the 13-bit index and the 4-bit entry after the write). A packet
+hc_upd keeps the last eight writes of accepted packets to that table,
+newest first (BTB: set, way and a full 77-bit entry; bimodal: the 13-bit
+index and a 4-bit entry). The entry kept is the base the packet was
+computed from (the view below, or the bimodal base entry) with the
+written fields replaced, which may differ from the RAM in fields the
+view did not know. A packet
 computed in u2 sees every packet accepted earlier, including the one
 accepted in the same cycle. A dropped packet leaves no record. When
 several records match, the newest is used.
@@ -350,24 +370,28 @@ BTB update
 
 The flush record decides the BTB write. Let ``o``, ``type``, ``rvc``,
 ``taken`` and ``target`` be its fields. A target is *storable* when
-``target[47:21] - start_pc[47:21]`` is -1, 0 or +1.
+``target[47:21] - start_pc[47:21]``, computed modulo 2^27, is 0, 1 or
+2^27-1 (delta 00, 01 or 11).
 
 Not-a-branch record
    If the window way exists and a valid slot at offset ``o`` is in its
    view, that slot's valid bit is cleared (mask: the slot's valid bit).
 
 Mispredict record, slot at ``o`` exists in the window way's view
-   If the slot's type or compressed flag differ from the record, or the
-   record is taken, not a return, and its target differs from the
-   slot's target (rebuilt as in s1), the slot is rewritten. If the
-   target is storable, type, compressed flag, delta and target bits are
-   written (mask: slot bits 29:0 without the offset field, that is
-   type, compressed flag, delta and target). If it is not storable, the
-   slot's valid bit is cleared.
+   If the record is not taken and its type or compressed flag differ
+   from the slot's, type and compressed flag are written (mask: those
+   two fields). If the record is taken and its type, compressed flag or
+   target differ from the slot's (target rebuilt as in s1), then type,
+   compressed flag, delta and target bits are written if the target is
+   storable (mask: those four fields), and the slot's valid bit is
+   cleared if it is not (mask: the valid bit). Returns are retargeted
+   like any other type, because this release predicts them from the
+   BTB.
 
 Mispredict record, taken, no slot at ``o``, window way exists, storable
    The first invalid slot of the view (slot 0, then slot 1) is written;
-   if both are valid, the slot with the larger offset is replaced. The
+   if both are valid, the slot with the larger offset is replaced, and
+   slot 1 on equal offsets. The
    whole slot is written (valid, offset, type, compressed flag, delta,
    target; mask: that slot's 31 bits).
 
@@ -375,7 +399,8 @@ Mispredict record, taken, no window way, storable
    A new entry is allocated in the lowest way whose view is invalid, or
    else in way ``lfsr[1:0]``. The whole entry is written: valid, thread
    ID, tag, slot 0 as above, slot 1 invalid (mask: all 77 bits). The
-   LFSR advances once for every such allocation.
+   LFSR advances once for every such allocation, in u2, whether or not
+   the packet is later dropped.
 
 In every other case (replay record, no record, not-taken branch without
 a slot, target not storable for an insert) nothing is written to the
