@@ -1,0 +1,99 @@
+// DPI-C wrappers around the reference model
+#include "hc_model_dpi.h"
+
+#include "hc_model.h"
+
+namespace {
+
+hc::Model model;
+
+hc::u128 to_u128(const svBitVecVal *words, unsigned width) {
+  hc::u128 value = 0;
+  for (unsigned word = 0; word * 32 < width; word++) value |= hc::u128(words[word]) << (32 * word);
+  return value & hc::field_mask(0, width);
+}
+
+}  // namespace
+
+// The model starts from the post-sweep table values, so the seed has no use yet.
+int hcm_reset(int) {
+  model.reset();
+  return 0;
+}
+
+int hcm_cycle(long long cycle) { return model.cycle(cycle); }
+
+int hcm_ctrl_write(int ctrl) { return model.ctrl_write(unsigned(ctrl)); }
+
+int hcm_grant(int tid, long long pc) { return model.grant(unsigned(tid), uint64_t(pc)); }
+
+int hcm_alloc(int tid, int handle) { return model.alloc(unsigned(tid), unsigned(handle)); }
+
+int hcm_fetch(int tid, int handle, long long start_pc, int end_offset, int taken,
+              long long next_pc, int slot_valid, int slot_offset, int slot_type,
+              int slot_taken) {
+  hc::FetchEvent event;
+  event.tid = unsigned(tid);
+  event.handle = unsigned(handle);
+  event.start_pc = uint64_t(start_pc);
+  event.end_offset = unsigned(end_offset);
+  event.taken = taken != 0;
+  event.next_pc = uint64_t(next_pc);
+  event.slot_valid = unsigned(slot_valid);
+  event.slot_offset = unsigned(slot_offset);
+  event.slot_type = unsigned(slot_type);
+  event.slot_taken = unsigned(slot_taken);
+  return model.fetch(event);
+}
+
+int hcm_packet(int enqueued, int dropped) { return model.packet(enqueued != 0, dropped != 0); }
+
+int hcm_btb_write(int way_enable, int row, const svBitVecVal *data, const svBitVecVal *mask,
+                  int sweep) {
+  return model.btb_write(unsigned(way_enable), unsigned(row), to_u128(data, hc::kEntryWidth),
+                         to_u128(mask, hc::kEntryWidth), sweep != 0);
+}
+
+int hcm_bim_write(int row, const svBitVecVal *data, const svBitVecVal *mask, int sweep) {
+  return model.bim_write(unsigned(row), uint64_t(to_u128(data, 64)), uint64_t(to_u128(mask, 64)),
+                         sweep != 0);
+}
+
+int hcm_resolve(int tid, int handle, int offset, int, int, int taken, long long) {
+  hc::ResolveEvent event;
+  event.tid = unsigned(tid);
+  event.handle = unsigned(handle);
+  event.offset = unsigned(offset) & 15;
+  event.taken = taken != 0;
+  return model.resolve(event);
+}
+
+int hcm_flush(int tid, int kind, int handle, int offset, int type, int rvc, int taken,
+              long long pc) {
+  hc::FlushEvent event;
+  event.tid = unsigned(tid);
+  event.handle = unsigned(handle);
+  event.record.valid = true;
+  event.record.kind = unsigned(kind) & 3;
+  event.record.offset = unsigned(offset) & 15;
+  event.record.type = unsigned(type) & 7;
+  event.record.rvc = rvc != 0;
+  event.record.taken = taken != 0;
+  event.record.pc = uint64_t(pc);
+  return model.flush(event);
+}
+
+int hcm_retire(int tid, int handle, int count) {
+  return model.retire(unsigned(tid), unsigned(handle), unsigned(count));
+}
+
+int hcm_end_cycle(void) { return model.end_cycle(); }
+
+long long hcm_counter(int index) { return (long long)model.counter(unsigned(index)); }
+
+int hcm_status_errors(void) { return int(model.status_errors()); }
+
+int hcm_clear_errors(int w1c) {
+  model.clear_errors(unsigned(w1c));
+  return 0;
+}

@@ -1,0 +1,37 @@
+// Immediate-update baseline on branch traces: hc_model_run NAME... (reads NAME.btr and NAME.img)
+#include <cstdio>
+#include <string>
+
+#include "hc_trace.h"
+
+int main(int argc, char **argv) {
+  if (argc < 2) {
+    std::fprintf(stderr, "usage: %s NAME...  (reads NAME.btr and NAME.img)\n", argv[0]);
+    return 2;
+  }
+
+  std::printf("%-24s %12s %12s %12s %12s %10s\n", "trace", "instructions", "cond", "cond_seen",
+              "cond_misp", "cond_mpki");
+  int status = 0;
+  for (int arg = 1; arg < argc; arg++) {
+    std::string name = argv[arg];
+    hc::Trace trace;
+    hc::Image image;
+    hc::BaselineResult result;
+    std::string error;
+    if (!hc::read_trace(name + ".btr", trace, error) || !hc::read_image(name + ".img", image, error) ||
+        !hc::run_baseline(trace, image, result, error)) {
+      std::fprintf(stderr, "%s\n", error.c_str());
+      status = 1;
+      continue;
+    }
+
+    std::string label = name.substr(name.find_last_of('/') + 1);
+    std::printf("%-24s %12llu %12llu %12llu %12llu %10.3f\n", label.c_str(),
+                static_cast<unsigned long long>(result.instructions),
+                static_cast<unsigned long long>(result.cond_branches),
+                static_cast<unsigned long long>(result.stats.cond),
+                static_cast<unsigned long long>(result.stats.mispredicted), result.cond_mpki());
+  }
+  return status;
+}

@@ -1,0 +1,243 @@
+// Prediction, history and training rules shared by the checker and the trace runner
+#ifndef HC_RULES_H
+#define HC_RULES_H
+
+#include <array>
+#include <bitset>
+#include <cstdint>
+#include <deque>
+
+namespace hc {
+
+using u128 = unsigned __int128;
+
+// Geometry
+constexpr unsigned kThreads = 4;
+constexpr unsigned kBtbWays = 4;
+constexpr unsigned kBtbSets = 1024;
+constexpr unsigned kBimRows = 512;
+constexpr unsigned kSweepRows = 1024;
+constexpr unsigned kFtqEntries = 64;
+constexpr unsigned kFtqThreadMax = 32;
+constexpr unsigned kFtqReserved = 8;
+constexpr unsigned kWbufPackets = 4;
+constexpr unsigned kRecentRows = 8;
+constexpr unsigned kGhrBits = 1024;
+constexpr unsigned kPathMask = 0xFFFF;
+constexpr uint16_t kLfsrSeed = 0xACE1;
+constexpr uint16_t kLfsrTaps = 0xB400;
+constexpr uint64_t kVaddrMask = (uint64_t(1) << 48) - 1;
+constexpr unsigned kLastOffset = 15;
+
+// Branch types and flush kinds
+enum BranchType : unsigned { kCond = 0, kJump, kCall, kReturn, kIndirect, kIndirectCall };
+enum FlushKind : unsigned { kMispredict = 0, kReplay, kRestart, kNotBranch };
+
+// Slot and entry layout
+constexpr unsigned kSlotWidth = 31;
+constexpr unsigned kSlotTargetLsb = 0;
+constexpr unsigned kSlotTargetWidth = 20;
+constexpr unsigned kSlotDeltaLsb = 20;
+constexpr unsigned kSlotRvcBit = 22;
+constexpr unsigned kSlotTypeLsb = 23;
+constexpr unsigned kSlotOffsetLsb = 26;
+constexpr unsigned kSlotValidBit = 30;
+constexpr unsigned kSlotRewriteWidth = 26;  // type, compressed flag, delta and target
+constexpr unsigned kTagLsb = 62;
+constexpr unsigned kTagWidth = 12;
+constexpr unsigned kTidLsb = 74;
+constexpr unsigned kValidBit = 76;
+constexpr unsigned kEntryWidth = 77;
+constexpr uint64_t kBimInitRow = 0x5555555555555555ull;
+constexpr unsigned kCounterNew = 2;
+
+inline u128 field_mask(unsigned lsb, unsigned width) {
+  return ((u128(1) << width) - 1) << lsb;
+}
+inline uint64_t get_field(u128 value, unsigned lsb, unsigned width) {
+  return uint64_t((value >> lsb) & ((u128(1) << width) - 1));
+}
+inline u128 set_field(u128 value, unsigned lsb, unsigned width, uint64_t field) {
+  return (value & ~field_mask(lsb, width)) | ((u128(field) << lsb) & field_mask(lsb, width));
+}
+const u128 kEntryMask = field_mask(0, kEntryWidth);
+
+struct Slot {
+  bool valid = false;
+  unsigned offset = 0;
+  unsigned type = 0;
+  bool rvc = false;
+  unsigned delta = 0;
+  uint32_t target_bits = 0;  // target[20:1]
+};
+
+Slot get_slot(u128 entry, unsigned index);
+u128 put_slot(u128 entry, unsigned index, const Slot &slot);
+inline unsigned slot_lsb(unsigned index) { return index * kSlotWidth; }
+inline bool entry_valid(u128 entry) { return get_field(entry, kValidBit, 1) != 0; }
+inline unsigned entry_tid(u128 entry) { return unsigned(get_field(entry, kTidLsb, 2)); }
+inline unsigned entry_tag(u128 entry) { return unsigned(get_field(entry, kTagLsb, kTagWidth)); }
+
+// Hashes and address arithmetic
+unsigned btb_set(uint64_t pc, unsigned tid);
+unsigned btb_tag(uint64_t pc);
+unsigned bim_index(uint64_t pc, unsigned tid);
+inline unsigned bim_row(unsigned index) { return index >> 4; }
+inline unsigned pc_offset(uint64_t pc) { return unsigned(pc >> 1) & 15; }
+uint64_t next_window(uint64_t pc);
+uint64_t window_pc(uint64_t pc, unsigned offset);
+uint64_t rebuild_target(uint64_t pc, const Slot &slot);
+bool storable_delta(uint64_t target, uint64_t pc, unsigned &delta);
+uint16_t lfsr_next(uint16_t lfsr);
+unsigned counter_step(unsigned counter, bool taken);
+
+// Tables, initialized to their post-sweep values
+struct Tables {
+  std::array<std::array<u128, kBtbSets>, kBtbWays> btb;
+  std::array<uint64_t, kBimRows> bim;
+
+  Tables();
+  unsigned bim_entry(unsigned index) const;
+};
+
+// Fast prediction
+struct BlockSlot {
+  unsigned offset = 0;
+  unsigned type = 0;
+  bool rvc = false;
+  bool taken = false;
+  unsigned phys = 0;
+};
+
+struct Snapshot {
+  bool hit = false;
+  unsigned way = 0;
+  unsigned valids = 0;
+  u128 entry = 0;
+  unsigned bim_entry = 0;
+};
+
+struct Block {
+  unsigned tid = 0;
+  uint64_t start_pc = 0;
+  unsigned end_offset = kLastOffset;
+  bool taken = false;
+  uint64_t next_pc = 0;
+  unsigned slots = 0;
+  std::array<BlockSlot, 2> slot{};
+  Snapshot snapshot;
+};
+
+Block predict(const Tables &tables, unsigned tid, uint64_t pc, bool enabled);
+
+// Speculative history
+struct History {
+  std::bitset<kGhrBits> bits;
+  unsigned head = 0;
+  unsigned path = 0;
+
+  void push(bool taken);
+  void shift_path(uint64_t branch_pc);
+};
+
+struct Checkpoint {
+  unsigned head = 0;
+  unsigned path = 0;
+};
+
+struct FlushRecord {
+  bool valid = false;
+  unsigned kind = 0;
+  unsigned offset = 0;
+  unsigned type = 0;
+  bool rvc = false;
+  bool taken = false;
+  uint64_t pc = 0;
+};
+
+Checkpoint push_block(History &history, const Block &block);
+void repair(History &history, const Checkpoint &checkpoint, const Block &block,
+            const FlushRecord &flush);
+
+// Outcome of a block as training sees it
+struct Cut {
+  bool valid = false;
+  unsigned offset = 0;
+  bool inclusive = false;
+
+  bool covers(unsigned offset) const;
+};
+
+struct Outcome {
+  std::array<bool, 2> resolved{};
+  std::array<bool, 2> taken{};
+  Cut cut;
+  FlushRecord record;
+};
+
+// Training packet
+struct BtbWrite {
+  bool valid = false;
+  unsigned way = 0;
+  unsigned set = 0;
+  u128 data = 0;  // the whole entry after the write
+  u128 mask = 0;
+};
+
+struct BimWrite {
+  bool valid = false;
+  unsigned index = 0;
+  unsigned entry = 0;  // the whole 4-bit entry after the write
+  unsigned mask = 0;   // entry bits written
+
+  unsigned row() const { return bim_row(index); }
+  uint64_t row_data() const { return uint64_t(entry) << (4 * (index & 15)); }
+  uint64_t row_mask() const { return uint64_t(mask) << (4 * (index & 15)); }
+};
+
+struct Packet {
+  BtbWrite btb;
+  BimWrite bim;
+
+  bool empty() const { return !btb.valid && !bim.valid; }
+};
+
+u128 btb_compare_mask(const BtbWrite &write);
+
+class RecentRows {
+ public:
+  void accept(const Packet &packet);
+  const u128 *btb(unsigned set, unsigned way) const;
+  const unsigned *bim(unsigned index) const;
+
+ private:
+  struct BtbRecord {
+    unsigned set;
+    unsigned way;
+    u128 entry;
+  };
+  struct BimRecord {
+    unsigned index;
+    unsigned entry;
+  };
+  std::deque<BtbRecord> btb_records_;
+  std::deque<BimRecord> bim_records_;
+};
+
+Packet train(const Block &block, const Outcome &outcome, const RecentRows &recent,
+             uint16_t &lfsr);
+void apply(Tables &tables, const Packet &packet);
+
+// Statistics
+struct ThreadStats {
+  uint64_t retired = 0;
+  uint64_t cond = 0;
+  uint64_t mispredicted = 0;
+};
+
+void count_retire(ThreadStats &stats, const Block &block, const Outcome &outcome,
+                  unsigned count);
+
+}  // namespace hc
+
+#endif

@@ -1,0 +1,248 @@
+// Branch traces and the immediate-update baseline run
+#include "hc_trace.h"
+
+#include <fstream>
+#include <sstream>
+
+namespace hc {
+
+namespace {
+
+bool parse_hex(const std::string &text, uint64_t &value) {
+  if (text.empty() || text.size() > 16) return false;
+  size_t used = 0;
+  try {
+    value = std::stoull(text, &used, 16);
+  } catch (...) {
+    return false;
+  }
+  return used == text.size();
+}
+
+bool parse_dec(const std::string &text, uint64_t &value) {
+  if (text.empty()) return false;
+  size_t used = 0;
+  try {
+    value = std::stoull(text, &used, 10);
+  } catch (...) {
+    return false;
+  }
+  return used == text.size();
+}
+
+std::string hex(uint64_t value) {
+  std::ostringstream text;
+  text << std::hex << value;
+  return text.str();
+}
+
+std::string where(const std::string &path, unsigned line) {
+  return path + ":" + std::to_string(line) + ": ";
+}
+
+}  // namespace
+
+unsigned Image::length(uint64_t pc) const {
+  if (pc < base || (pc & 1)) return 0;
+  uint64_t index = (pc - base) / 2;
+  if (index >= halfwords.size()) return 0;
+  return (halfwords[index] & 3) == 3 ? 4 : 2;
+}
+
+double BaselineResult::cond_mpki() const {
+  return instructions ? 1000.0 * double(stats.mispredicted) / double(instructions) : 0.0;
+}
+
+bool read_trace(const std::string &path, Trace &trace, std::string &error) {
+  std::ifstream file(path);
+  if (!file) {
+    error = path + ": cannot open";
+    return false;
+  }
+
+  bool have_start = false;
+  bool have_end = false;
+  std::string text;
+  for (unsigned line = 1; std::getline(file, text); line++) {
+    std::istringstream fields(text);
+    std::vector<std::string> words;
+    for (std::string word; fields >> word;) words.push_back(word);
+    if (words.empty() || words[0][0] == '#') continue;
+    if (have_end) {
+      error = where(path, line) + "line after end";
+      return false;
+    }
+
+    if (words[0] == "start" && words.size() == 2 && !have_start) {
+      if (!parse_hex(words[1], trace.start_pc)) break;
+      have_start = true;
+      continue;
+    }
+    if (words[0] == "end" && words.size() == 3 && have_start) {
+      if (!parse_hex(words[1], trace.end_pc) || !parse_dec(words[2], trace.end_count)) break;
+      have_end = true;
+      continue;
+    }
+
+    TraceBranch branch;
+    uint64_t type = 0, rvc = 0, taken = 0;
+    bool good = have_start && words.size() == 6 && parse_hex(words[0], branch.pc) &&
+                parse_dec(words[1], type) && parse_dec(words[2], rvc) && parse_dec(words[3], taken) &&
+                parse_hex(words[4], branch.target) && parse_dec(words[5], branch.count) &&
+                type <= kIndirectCall && rvc <= 1 && taken <= 1 && (type == kCond || taken == 1);
+    if (!good) {
+      error = where(path, line) + "bad line '" + text + "'";
+      return false;
+    }
+    branch.type = unsigned(type);
+    branch.rvc = rvc != 0;
+    branch.taken = taken != 0;
+    trace.branches.push_back(branch);
+  }
+
+  if (!have_start || !have_end) {
+    error = path + ": missing or bad start or end line";
+    return false;
+  }
+  return true;
+}
+
+bool read_image(const std::string &path, Image &image, std::string &error) {
+  std::ifstream file(path);
+  if (!file) {
+    error = path + ": cannot open";
+    return false;
+  }
+
+  bool have_base = false;
+  uint64_t declared = 0;
+  bool have_count = false;
+  std::string text;
+  for (unsigned line = 1; std::getline(file, text); line++) {
+    std::istringstream fields(text);
+    std::vector<std::string> words;
+    for (std::string word; fields >> word;) words.push_back(word);
+    if (words.empty()) continue;
+    if (words[0] == "//") {
+      if (words.size() == 3 && words[1] == "base") have_base = parse_hex(words[2], image.base);
+      if (words.size() == 3 && words[1] == "halfwords") have_count = parse_dec(words[2], declared);
+      continue;
+    }
+    uint64_t value = 0;
+    if (words.size() != 1 || words[0].size() != 4 || !parse_hex(words[0], value)) {
+      error = where(path, line) + "bad halfword '" + text + "'";
+      return false;
+    }
+    image.halfwords.push_back(uint16_t(value));
+  }
+
+  if (!have_base || !have_count || declared != image.halfwords.size()) {
+    error = path + ": base or halfword count missing or wrong";
+    return false;
+  }
+  return true;
+}
+
+// Each correct-path block is predicted with the current tables and then
+// trained at once with its real outcome, as if it retired straight away.
+bool run_baseline(const Trace &trace, const Image &image, BaselineResult &result,
+                  std::string &error) {
+  Tables tables;
+  RecentRows no_records;
+  uint16_t lfsr = kLfsrSeed;
+
+  result = BaselineResult();
+  result.instructions = trace.end_count;
+  for (const TraceBranch &branch : trace.branches) {
+    result.instructions += branch.count;
+    if (branch.type == kCond) result.cond_branches++;
+  }
+
+  uint64_t pc = trace.start_pc;
+  uint64_t instruction_start = pc;
+  size_t cursor = 0;
+  const size_t total = trace.branches.size();
+
+  while (cursor < total) {
+    Block block = predict(tables, 0, pc, true);
+    Outcome outcome;
+    uint64_t next = 0;
+    uint64_t count = 0;
+    unsigned slot = 0;
+
+    auto cut_at = [&outcome](unsigned kind, unsigned offset) {
+      outcome.record.valid = true;
+      outcome.record.kind = kind;
+      outcome.record.offset = offset;
+      outcome.cut = Cut{true, offset, true};
+    };
+
+    for (;;) {
+      const TraceBranch *real = nullptr;
+      if (cursor < total && (trace.branches[cursor].pc >> 5) == (pc >> 5)) real = &trace.branches[cursor];
+      if (real && real->pc < pc) {
+        error = "trace branch at " + hex(real->pc) + " lies before block start";
+        return false;
+      }
+      unsigned real_offset = real ? pc_offset(real->pc) : 16;
+      unsigned slot_offset = slot < block.slots ? block.slot[slot].offset : 16;
+
+      // Sequential flow leaves the window
+      if (!real && slot_offset == 16) {
+        next = next_window(pc);
+        break;
+      }
+
+      // Predicted slot where the real path has no branch
+      if (slot_offset < real_offset) {
+        cut_at(kNotBranch, slot_offset);
+        uint64_t address = window_pc(pc, slot_offset);
+        next = instruction_start;
+        while (next <= address) {
+          unsigned length = image.length(next);
+          if (!length) {
+            error = "image does not cover " + hex(next);
+            return false;
+          }
+          next += length;
+        }
+        outcome.record.pc = next;
+        break;
+      }
+
+      // Real branch, with or without a slot
+      cursor++;
+      count += real->count;
+      instruction_start = real->target;
+      bool with_slot = real_offset == slot_offset;
+      const BlockSlot *predicted = with_slot ? &block.slot[slot] : nullptr;
+      bool wrong = with_slot ? real->type != predicted->type || real->taken != predicted->taken ||
+                                   (real->taken && real->target != block.next_pc)
+                             : real->taken;
+      if (with_slot) {
+        outcome.resolved[slot] = true;
+        outcome.taken[slot] = real->taken;
+        slot++;
+      }
+      if (wrong) {
+        cut_at(kMispredict, real_offset);
+        outcome.record.type = real->type;
+        outcome.record.rvc = real->rvc;
+        outcome.record.taken = real->taken;
+        outcome.record.pc = real->target;
+      }
+      if (wrong || real->taken) {
+        next = real->target;
+        break;
+      }
+    }
+
+    apply(tables, train(block, outcome, no_records, lfsr));
+    count_retire(result.stats, block, outcome, unsigned(count));
+    result.blocks++;
+    pc = next;
+  }
+  return true;
+}
+
+}  // namespace hc

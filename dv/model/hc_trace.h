@@ -1,0 +1,53 @@
+// Branch traces and the immediate-update baseline run
+#ifndef HC_TRACE_H
+#define HC_TRACE_H
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "hc_rules.h"
+
+namespace hc {
+
+struct TraceBranch {
+  uint64_t pc = 0;
+  unsigned type = 0;
+  bool rvc = false;
+  bool taken = false;
+  uint64_t target = 0;
+  uint64_t count = 0;
+};
+
+struct Trace {
+  uint64_t start_pc = 0;
+  std::vector<TraceBranch> branches;
+  uint64_t end_pc = 0;
+  uint64_t end_count = 0;
+};
+
+struct Image {
+  uint64_t base = 0;
+  std::vector<uint16_t> halfwords;
+
+  // Length in bytes of the instruction at pc, or 0 outside the image
+  unsigned length(uint64_t pc) const;
+};
+
+struct BaselineResult {
+  uint64_t instructions = 0;
+  uint64_t cond_branches = 0;
+  uint64_t blocks = 0;
+  ThreadStats stats;
+
+  double cond_mpki() const;
+};
+
+bool read_trace(const std::string &path, Trace &trace, std::string &error);
+bool read_image(const std::string &path, Image &image, std::string &error);
+bool run_baseline(const Trace &trace, const Image &image, BaselineResult &result,
+                  std::string &error);
+
+}  // namespace hc
+
+#endif

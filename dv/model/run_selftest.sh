@@ -1,0 +1,53 @@
+#!/usr/bin/env bash
+# Builds the reference model, its self-test and the trace runner, and runs them
+set -u
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+src=$root/dv/model
+build=$root/build/model
+mkdir -p "$build"
+
+# Verilator ships the DPI header that hc_model_dpi.h includes
+vltstd=$(verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
+if [ ! -f "$vltstd/svdpi.h" ]; then
+  echo "svdpi.h not found under $vltstd"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+flags="-std=c++17 -O2 -Wall -Wextra -I$src -I$vltstd"
+model="$src/hc_rules.cc $src/hc_model.cc $src/hc_trace.cc"
+if ! g++ $flags -o "$build/selftest" $model "$src/hc_model_dpi.cc" "$src/selftest.cc" ||
+   ! g++ $flags -o "$build/hc_model_run" "$src/hc_rules.cc" "$src/hc_trace.cc" "$src/hc_model_run.cc"; then
+  echo "build failed"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+output=$("$build/selftest" "$build")
+status=$?
+echo "$output" | sed '$d'
+summary=$(echo "$output" | tail -n 1)
+passed=$(echo "$summary" | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$/\1/p')
+failed=$(echo "$summary" | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$/\2/p')
+if [ -z "$passed" ] || [ -z "$failed" ]; then
+  echo "selftest did not finish: $summary"
+  passed=0
+  failed=1
+elif [ "$status" -ne 0 ] && [ "$failed" -eq 0 ]; then
+  failed=1
+fi
+
+# The runner on the loop trace the self-test wrote: 2 mispredictions in 10 instructions
+runner=$("$build/hc_model_run" "$build/tiny_loop" 2>&1)
+if echo "$runner" | awk '$1 == "tiny_loop" && $2 == 10 && $3 == 4 && $5 == 2 && $6 == "200.000" { found = 1 } END { exit !found }'; then
+  echo "runner               pass"
+  passed=$((passed + 1))
+else
+  echo "runner               FAIL"
+  echo "$runner"
+  failed=$((failed + 1))
+fi
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,695 @@
+// Self-test of the reference model on hand-computed cases: selftest WORKDIR
+#include <cstdio>
+#include <deque>
+#include <fstream>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "hc_model.h"
+#include "hc_model_dpi.h"
+#include "hc_trace.h"
+
+using namespace hc;
+
+namespace {
+
+int checks_failed = 0;
+
+void expect(bool condition, const char *text, int line) {
+  if (!condition) {
+    std::printf("  check failed at line %d: %s\n", line, text);
+    checks_failed++;
+  }
+}
+#define EXPECT(condition) expect((condition), #condition, __LINE__)
+
+bool contains(const std::string &text, const std::string &part) {
+  return text.find(part) != std::string::npos;
+}
+
+u128 make_entry(unsigned tid, unsigned tag) {
+  u128 entry = set_field(0, kValidBit, 1, 1);
+  entry = set_field(entry, kTidLsb, 2, tid);
+  return set_field(entry, kTagLsb, kTagWidth, tag);
+}
+
+Slot make_slot(unsigned offset, unsigned type, uint64_t target) {
+  Slot slot;
+  slot.valid = true;
+  slot.offset = offset;
+  slot.type = type;
+  slot.target_bits = uint32_t(target >> 1) & 0xFFFFF;
+  return slot;
+}
+
+Outcome mispredict(unsigned offset, unsigned type, bool taken, uint64_t target) {
+  Outcome outcome;
+  outcome.record = FlushRecord{true, kMispredict, offset, type, false, taken, target};
+  outcome.cut = Cut{true, offset, true};
+  return outcome;
+}
+
+void sweep(Model &model, int64_t &now) {
+  for (unsigned row = 0; row < kSweepRows; row++) {
+    int result = model.cycle(now++);
+    result |= model.btb_write(15, row, 0, kEntryMask, true);
+    if (row < kBimRows) result |= model.bim_write(row, kBimInitRow, ~uint64_t(0), true);
+    result |= model.end_cycle();
+    EXPECT(result == 0);
+  }
+  EXPECT(model.sweep_done());
+}
+
+FetchEvent plain_fetch(unsigned handle, uint64_t start_pc) {
+  FetchEvent event;
+  event.handle = handle;
+  event.start_pc = start_pc;
+  event.end_offset = 15;
+  event.next_pc = next_window(start_pc);
+  return event;
+}
+
+// Rules with exact values
+
+void test_hashes() {
+  uint64_t pc = 0x8008060;
+  EXPECT(btb_set(pc, 1) == 0x103);
+  EXPECT(btb_tag(pc) == 0);
+  EXPECT(bim_index(pc, 1) == 0x100D);
+  EXPECT(bim_row(bim_index(pc, 1)) == 0x100);
+
+  pc = 0x123456789ABC;
+  EXPECT(btb_set(pc, 3) == 0x3D5);
+  EXPECT(btb_tag(pc) == 0xA7B);
+  EXPECT(bim_index(pc, 3) == 0xAB7);
+  EXPECT(next_window(pc) == 0x123456789AC0);
+  EXPECT(next_window(0xFFFFFFFFFFE0) == 0);
+}
+
+void test_targets() {
+  Slot slot;
+  slot.target_bits = 0x12345;
+  uint64_t pc = 0x600010;
+  slot.delta = 1;
+  EXPECT(rebuild_target(pc, slot) == 0x82468A);
+  slot.delta = 3;
+  EXPECT(rebuild_target(pc, slot) == 0x42468A);
+  slot.delta = 0;
+  EXPECT(rebuild_target(pc, slot) == 0x62468A);
+  slot.delta = 3;
+  EXPECT(rebuild_target(0x10, slot) == 0xFFFFFFE2468A);
+
+  unsigned delta = 9;
+  EXPECT(storable_delta(0x82468A, pc, delta) && delta == 1);
+  EXPECT(storable_delta(0x42468A, pc, delta) && delta == 3);
+  EXPECT(storable_delta(0x600100, pc, delta) && delta == 0);
+  EXPECT(!storable_delta(0xA00000, pc, delta));
+  EXPECT(storable_delta(0xFFFFFFE00000, 0x10, delta) && delta == 3);
+}
+
+void test_lfsr_and_counters() {
+  const uint16_t sequence[] = {0xE270, 0x7138, 0x389C, 0x1C4E, 0x0E27, 0xB313};
+  uint16_t lfsr = kLfsrSeed;
+  for (uint16_t value : sequence) {
+    lfsr = lfsr_next(lfsr);
+    EXPECT(lfsr == value);
+  }
+
+  EXPECT(counter_step(0, false) == 0);
+  EXPECT(counter_step(0, true) == 1);
+  EXPECT(counter_step(1, true) == 2);
+  EXPECT(counter_step(3, true) == 3);
+  EXPECT(counter_step(3, false) == 2);
+}
+
+void test_layout() {
+  Slot slot;
+  slot.valid = true;
+  slot.offset = 9;
+  slot.type = kReturn;
+  slot.rvc = true;
+  slot.delta = 1;
+  slot.target_bits = 0xABCDE;
+  u128 entry = put_slot(0, 1, slot);
+  EXPECT(get_field(entry, 31, 31) == 0x65DABCDE);
+  EXPECT(get_field(entry, 61, 1) == 1);
+  EXPECT(get_field(entry, 0, 31) == 0);
+
+  Slot back = get_slot(entry, 1);
+  EXPECT(back.valid && back.offset == 9 && back.type == kReturn && back.rvc && back.delta == 1 &&
+         back.target_bits == 0xABCDE);
+
+  entry = make_entry(2, 0xA7B);
+  EXPECT(get_field(entry, 62, 15) == (0x10u << 10 | 0x2u << 12 | 0xA7B));
+}
+
+void test_predict() {
+  Tables tables;
+  uint64_t pc = 0x8008064;  // set 0x103, tag 0 for thread 1
+  u128 entry = make_entry(1, 0);
+  entry = put_slot(entry, 0, make_slot(9, kCond, 0x8008100));
+  entry = put_slot(entry, 1, make_slot(5, kJump, 0x8008000));
+  tables.btb[2][0x103] = entry;
+  tables.btb[3][0x103] = put_slot(make_entry(1, 0), 0, make_slot(3, kJump, 0x9000));
+  tables.btb[0][0x103] = make_entry(0, 0);
+  tables.bim[0x100] = (kBimInitRow & ~(uint64_t(15) << 52)) | (uint64_t(3) << 52);
+
+  // Jump slot first in offset order, lowest of two hitting ways
+  Block block = predict(tables, 1, pc, true);
+  EXPECT(block.snapshot.hit && block.snapshot.way == 2 && block.snapshot.valids == 0xD);
+  EXPECT(block.snapshot.bim_entry == 3);
+  EXPECT(block.taken && block.end_offset == 5 && block.next_pc == 0x8008000);
+  EXPECT(block.slots == 1 && block.slot[0].phys == 1 && block.slot[0].type == kJump);
+
+  // Start past the jump, conditional with counter 3
+  block = predict(tables, 1, 0x800806C, true);
+  EXPECT(block.taken && block.end_offset == 9 && block.next_pc == 0x8008100);
+  EXPECT(block.slots == 1 && block.slot[0].phys == 0 && block.slot[0].taken);
+
+  // Counter 1 predicts not taken, so the block runs to the window end
+  tables.bim[0x100] = kBimInitRow;
+  block = predict(tables, 1, 0x800806C, true);
+  EXPECT(!block.taken && block.end_offset == 15 && block.next_pc == 0x8008080);
+  EXPECT(block.slots == 1 && !block.slot[0].taken && block.slot[0].offset == 9);
+
+  // Same offset twice keeps slot 0 only
+  tables.btb[2][0x103] = put_slot(entry, 1, make_slot(9, kJump, 0x8008000));
+  block = predict(tables, 1, 0x800806C, true);
+  EXPECT(block.slots == 1 && block.slot[0].phys == 0 && !block.taken);
+
+  // Predictor disabled: no slot is used, the snapshot keeps the true lookup
+  block = predict(tables, 1, pc, false);
+  EXPECT(block.snapshot.hit && block.snapshot.valids == 0xD && block.slots == 0 && !block.taken);
+  EXPECT(block.next_pc == 0x8008080);
+}
+
+void test_history() {
+  Block block;
+  block.start_pc = 0x4020;
+  block.slots = 2;
+  block.slot[0] = BlockSlot{4, kCond, false, false, 0};
+  block.slot[1] = BlockSlot{12, kCond, false, true, 1};
+  block.taken = true;
+  block.end_offset = 12;
+
+  History history;
+  history.head = 5;
+  history.path = 0x1234;
+  history.bits[6] = true;
+  Checkpoint checkpoint = push_block(history, block);
+  EXPECT(checkpoint.head == 5 && checkpoint.path == 0x1234);
+  EXPECT(history.head == 7 && !history.bits[5] && history.bits[6] && history.path == 0x48D1);
+
+  // Mispredict at the taken slot pushes the not-taken slot before it, then the outcome
+  repair(history, checkpoint, block, FlushRecord{true, kMispredict, 12, kCond, false, false, 0x403A});
+  EXPECT(history.head == 7 && !history.bits[5] && !history.bits[6] && history.path == 0x1234);
+
+  repair(history, checkpoint, block, FlushRecord{true, kReplay, 4, 0, false, false, 0x4028});
+  EXPECT(history.head == 5 && history.path == 0x1234);
+
+  repair(history, checkpoint, block, FlushRecord{true, kMispredict, 2, kJump, false, true, 0x5000});
+  EXPECT(history.head == 5 && history.path == 0x48D3);
+
+  History wrap;
+  wrap.head = 1023;
+  wrap.push(true);
+  EXPECT(wrap.head == 0 && wrap.bits[1023]);
+}
+
+// Training on hand-made views
+
+void test_train_allocate() {
+  Tables tables;
+  tables.btb[0][0x80] = make_entry(1, 0);
+  Block block = predict(tables, 0, 0x1000, true);
+  EXPECT(!block.snapshot.hit && block.snapshot.valids == 1);
+
+  RecentRows recent;
+  uint16_t lfsr = kLfsrSeed;
+  Packet packet = train(block, mispredict(4, kCond, true, 0x1100), recent, lfsr);
+  EXPECT(packet.btb.valid && packet.btb.way == 1 && packet.btb.set == 0x80);
+  EXPECT(packet.btb.mask == kEntryMask);
+  EXPECT(packet.btb.data == ((u128(1) << 76) | 0x50000880));
+  EXPECT(lfsr == 0xE270);
+  EXPECT(packet.bim.valid && packet.bim.index == 0x200 && packet.bim.entry == 6 && packet.bim.mask == 3);
+  EXPECT(packet.bim.row() == 0x20 && packet.bim.row_mask() == 3);
+
+  // Every way valid: the victim comes from the LFSR
+  for (auto &way : tables.btb) way[0x80] = make_entry(3, 0);
+  block = predict(tables, 0, 0x1000, true);
+  lfsr = kLfsrSeed;
+  packet = train(block, mispredict(4, kJump, true, 0x1100), recent, lfsr);
+  EXPECT(packet.btb.valid && packet.btb.way == 1 && lfsr == 0xE270);
+  EXPECT(!packet.bim.valid);
+  packet = train(block, mispredict(4, kJump, true, 0x1100), recent, lfsr);
+  EXPECT(packet.btb.way == 0 && lfsr == 0x7138);
+
+  // Not taken and not storable write nothing
+  lfsr = kLfsrSeed;
+  EXPECT(train(block, mispredict(4, kCond, false, 0x100A), recent, lfsr).empty());
+  EXPECT(train(block, mispredict(4, kJump, true, 0x40001100), recent, lfsr).empty());
+  EXPECT(lfsr == kLfsrSeed);
+}
+
+void test_train_window_way() {
+  Tables tables;
+  u128 entry = put_slot(make_entry(0, 0), 0, make_slot(9, kJump, 0x1200));
+  tables.btb[2][0x80] = entry;
+  Block block = predict(tables, 0, 0x1000, true);
+  EXPECT(block.snapshot.hit && block.taken && block.end_offset == 9);
+  RecentRows recent;
+  uint16_t lfsr = kLfsrSeed;
+
+  // Insert into the free slot
+  Packet packet = train(block, mispredict(4, kCond, true, 0x1100), recent, lfsr);
+  EXPECT(packet.btb.valid && packet.btb.way == 2 && packet.btb.mask == field_mask(31, 31));
+  EXPECT(get_field(packet.btb.data, 31, 31) == 0x50000880);
+  EXPECT(packet.bim.valid && packet.bim.entry == 9 && packet.bim.mask == 0xC);
+  EXPECT(lfsr == kLfsrSeed);
+
+  // Both slots valid: the larger offset is replaced
+  tables.btb[2][0x80] = put_slot(entry, 1, make_slot(11, kJump, 0x1300));
+  block = predict(tables, 0, 0x1000, true);
+  packet = train(block, mispredict(4, kJump, true, 0x1100), recent, lfsr);
+  EXPECT(packet.btb.mask == field_mask(31, 31));
+  tables.btb[2][0x80] = put_slot(put_slot(entry, 0, make_slot(12, kJump, 0x1300)), 1,
+                                 make_slot(11, kJump, 0x1300));
+  block = predict(tables, 0, 0x1000, true);
+  packet = train(block, mispredict(4, kJump, true, 0x1100), recent, lfsr);
+  EXPECT(packet.btb.mask == field_mask(0, 31));
+  EXPECT(get_field(packet.btb.data, 0, 31) == 0x50800880);
+
+  // New target for the jump at offset 9
+  tables.btb[2][0x80] = entry;
+  block = predict(tables, 0, 0x1000, true);
+  Outcome outcome = mispredict(9, kJump, true, 0x1300);
+  outcome.resolved[0] = true;
+  outcome.taken[0] = true;
+  packet = train(block, outcome, recent, lfsr);
+  EXPECT(packet.btb.valid && packet.btb.way == 2 && packet.btb.mask == field_mask(0, 26));
+  EXPECT(get_field(packet.btb.data, 0, 31) == 0x64800980);
+  EXPECT(!packet.bim.valid);
+
+  // Target out of reach clears the slot
+  packet = train(block, mispredict(9, kJump, true, 0x40001300), recent, lfsr);
+  EXPECT(packet.btb.mask == field_mask(30, 1) && get_field(packet.btb.data, 30, 1) == 0);
+  EXPECT(btb_compare_mask(packet.btb) == field_mask(30, 1));
+
+  // Not a branch
+  outcome = mispredict(9, 0, false, 0x1014);
+  outcome.record.kind = kNotBranch;
+  packet = train(block, outcome, recent, lfsr);
+  EXPECT(packet.btb.valid && packet.btb.mask == field_mask(30, 1));
+  EXPECT(get_field(packet.btb.data, 30, 1) == 0 && get_field(packet.btb.data, 76, 1) == 1);
+
+  // A return is retargeted like any other slot
+  tables.btb[2][0x80] = put_slot(make_entry(0, 0), 0, make_slot(9, kReturn, 0x1200));
+  block = predict(tables, 0, 0x1000, true);
+  packet = train(block, mispredict(9, kReturn, true, 0x1500), recent, lfsr);
+  EXPECT(packet.btb.valid && packet.btb.mask == field_mask(0, 26));
+  EXPECT(get_field(packet.btb.data, 0, 20) == (0x1500 >> 1));
+
+  // A not-taken outcome of another type rewrites only type and flag
+  tables.btb[2][0x80] = put_slot(make_entry(0, 0), 0, make_slot(9, kJump, 0x1200));
+  block = predict(tables, 0, 0x1000, true);
+  packet = train(block, mispredict(9, kCond, false, 0x1014), recent, lfsr);
+  EXPECT(packet.btb.valid && packet.btb.mask == field_mask(22, 4));
+  EXPECT(get_field(packet.btb.data, 23, 3) == kCond && get_field(packet.btb.data, 0, 20) == (0x1200 >> 1));
+
+  // Compressed flag differs
+  outcome = mispredict(9, kReturn, true, 0x1200);
+  outcome.record.rvc = true;
+  packet = train(block, outcome, recent, lfsr);
+  EXPECT(packet.btb.mask == field_mask(0, 26) && get_field(packet.btb.data, 22, 1) == 1);
+}
+
+void test_train_recent_rows() {
+  Tables tables;
+  Block block = predict(tables, 0, 0x1000, true);
+  EXPECT(!block.snapshot.hit);
+
+  // A newer accepted packet holds the window in way 2
+  Packet older;
+  older.btb.valid = true;
+  older.btb.set = 0x80;
+  older.btb.way = 2;
+  older.btb.data = put_slot(make_entry(0, 0), 0, make_slot(4, kCond, 0x1100));
+  older.bim.valid = true;
+  older.bim.index = 0x200;
+  older.bim.entry = 0xA;
+  older.bim.mask = 3;
+  RecentRows recent;
+  recent.accept(older);
+
+  uint16_t lfsr = kLfsrSeed;
+  Packet packet = train(block, mispredict(4, kCond, true, 0x1180), recent, lfsr);
+  EXPECT(packet.btb.valid && packet.btb.way == 2 && packet.btb.mask == field_mask(0, 26));
+  EXPECT(lfsr == kLfsrSeed && !packet.bim.valid);
+
+  // Bimodal base from the record: counter 0 goes 2 to 3
+  tables.btb[1][0x80] = older.btb.data;
+  block = predict(tables, 0, 0x1000, true);
+  EXPECT(block.slots == 1 && !block.slot[0].taken);
+  Outcome outcome;
+  outcome.resolved[0] = true;
+  outcome.taken[0] = true;
+  packet = train(block, outcome, recent, lfsr);
+  EXPECT(!packet.btb.valid && packet.bim.valid && packet.bim.entry == 0xB && packet.bim.mask == 3);
+
+  // Eight newer records push the old one out
+  Packet filler;
+  filler.bim.valid = true;
+  filler.bim.index = 0x204;
+  filler.bim.entry = 0;
+  filler.bim.mask = 3;
+  for (unsigned i = 0; i < kRecentRows; i++) recent.accept(filler);
+  packet = train(block, outcome, recent, lfsr);
+  EXPECT(packet.bim.entry == 0x6 && packet.bim.mask == 3);
+}
+
+void test_train_cut_and_stats() {
+  Tables tables;
+  tables.btb[0][0x80] = put_slot(put_slot(make_entry(0, 0), 0, make_slot(12, kCond, 0x1200)), 1,
+                                 make_slot(4, kCond, 0x1100));
+  Block block = predict(tables, 0, 0x1000, true);
+  EXPECT(block.slots == 2 && block.slot[0].phys == 1 && block.slot[1].phys == 0);
+  EXPECT(!block.taken && block.end_offset == 15);
+
+  // Replay at 12 keeps the slot at 4 only
+  Outcome outcome;
+  outcome.resolved = {true, true};
+  outcome.taken = {false, true};
+  outcome.record = FlushRecord{true, kReplay, 12, 0, false, false, 0x1018};
+  outcome.cut = Cut{true, 12, false};
+  RecentRows recent;
+  uint16_t lfsr = kLfsrSeed;
+  Packet packet = train(block, outcome, recent, lfsr);
+  EXPECT(!packet.btb.valid && packet.bim.valid && packet.bim.entry == 0x1 && packet.bim.mask == 0xC);
+
+  ThreadStats stats;
+  count_retire(stats, block, outcome, 7);
+  EXPECT(stats.retired == 7 && stats.cond == 1 && stats.mispredicted == 0);
+
+  // Conditional mispredict at an offset the block does not hold counts once more
+  count_retire(stats, block, mispredict(6, kCond, true, 0x1300), 3);
+  EXPECT(stats.retired == 10 && stats.cond == 2 && stats.mispredicted == 1);
+}
+
+// Cycle-ordered model
+
+void test_model_flow() {
+  Model model;
+  model.echo = false;
+  int64_t now = 0;
+  sweep(model, now);
+  const int64_t start = now;
+
+  FlushEvent restart;
+  restart.record = FlushRecord{true, kRestart, 0, 0, false, false, 0x1000};
+  EXPECT(model.cycle(start) == 0 && model.flush(restart) == 0 && model.end_cycle() == 0);
+
+  model.cycle(start + 1);
+  EXPECT(model.grant(0, 0x1000) != 0 && contains(model.last_mismatch, "no grant after flush"));
+  EXPECT(model.end_cycle() == 0);
+
+  model.cycle(start + 2);
+  EXPECT(model.grant(0, 0x1000) == 0 && model.end_cycle() == 0);
+  model.cycle(start + 3);
+  EXPECT(model.grant(0, 0x1020) == 0 && model.end_cycle() == 0);
+  model.cycle(start + 4);
+  Model early_alloc = model;
+  EXPECT(early_alloc.alloc(0, 0) != 0 && contains(early_alloc.last_mismatch, "alloc t0 cycle"));
+  EXPECT(model.end_cycle() == 0);
+
+  model.cycle(start + 5);
+  Model wrong_handle = model;
+  EXPECT(wrong_handle.alloc(0, 3) != 0 && contains(wrong_handle.last_mismatch, "alloc t0 handle"));
+  Model no_alloc = model;
+  EXPECT(no_alloc.end_cycle() != 0 && contains(no_alloc.last_mismatch, "alloc t0"));
+  EXPECT(model.alloc(0, 0) == 0 && model.end_cycle() == 0);
+  model.cycle(start + 6);
+  EXPECT(model.alloc(0, 1) == 0 && model.end_cycle() == 0);
+
+  model.cycle(start + 7);
+  FetchEvent bad = plain_fetch(0, 0x1000);
+  bad.next_pc = 0x1040;
+  Model wrong_fetch = model;
+  EXPECT(wrong_fetch.fetch(bad) != 0 && contains(wrong_fetch.last_mismatch, "fetch t0 next_pc"));
+  EXPECT(model.fetch(plain_fetch(0, 0x1000)) == 0 && model.end_cycle() == 0);
+  model.cycle(start + 8);
+  EXPECT(model.fetch(plain_fetch(1, 0x1020)) == 0);
+  Model out_of_order = model;
+  EXPECT(out_of_order.retire(0, 1, 8) == 0 && out_of_order.status_errors() == kErrOrder);
+  EXPECT(model.end_cycle() == 0);
+
+  // Mispredict in the first block discards the second
+  model.cycle(start + 9);
+  FlushEvent flush;
+  flush.handle = 0;
+  flush.record = FlushRecord{true, kMispredict, 4, kCond, false, true, 0x1100};
+  EXPECT(model.flush(flush) == 0 && model.end_cycle() == 0);
+
+  model.cycle(start + 10);
+  EXPECT(model.grant(0, 0x1100) != 0);
+  EXPECT(model.retire(0, 1, 2) == 0 && model.status_errors() == kErrHandle);
+  EXPECT(model.counter(kCounterProtoErr) == 1);
+  model.clear_errors(kErrHandle);
+  EXPECT(model.retire(0, 0, 6) == 0 && model.status_errors() == 0 && model.end_cycle() == 0);
+
+  model.cycle(start + 11);
+  EXPECT(model.grant(0, 0x1100) == 0 && model.end_cycle() == 0);
+  model.cycle(start + 12);
+  restart.tid = 1;
+  restart.record.pc = 0x3000;
+  EXPECT(model.flush(restart) == 0 && model.end_cycle() == 0);
+
+  // Retired at start + 10, so the buffer decision falls in start + 13
+  model.cycle(start + 13);
+  Model no_decision = model;
+  EXPECT(no_decision.end_cycle() != 0 && contains(no_decision.last_mismatch, "packet expected=enqueue"));
+  EXPECT(model.packet(true, false) == 0 && model.end_cycle() == 0);
+
+  // Thread 1 reads set 0x80, so the BTB write waits and the bimodal write goes
+  model.cycle(start + 14);
+  EXPECT(model.grant(1, 0x3000) == 0);
+  EXPECT(model.alloc(0, 0) == 0);
+  u128 expected_entry = (u128(1) << 76) | 0x50000880;
+  Model write_meets_read = model;
+  EXPECT(write_meets_read.btb_write(1, 0x80, expected_entry, kEntryMask, false) != 0 &&
+         contains(write_meets_read.last_mismatch, "set read"));
+  EXPECT(model.bim_write(0x20, 0x2, 0x3, false) == 0);
+  EXPECT(model.end_cycle() == 0);
+
+  model.cycle(start + 15);
+  Model missing_write = model;
+  EXPECT(missing_write.end_cycle() != 0 && contains(missing_write.last_mismatch, "btb write"));
+  Model bad_data = model;
+  EXPECT(bad_data.btb_write(1, 0x80, expected_entry ^ 1, kEntryMask, false) != 0);
+  EXPECT(model.btb_write(1, 0x80, expected_entry, kEntryMask, false) == 0 && model.end_cycle() == 0);
+
+  model.cycle(start + 16);
+  EXPECT(model.end_cycle() == 0);
+  model.cycle(start + 17);
+  EXPECT(model.alloc(1, 1) == 0 && model.end_cycle() == 0);
+
+  // Trained tables and counters
+  Block block = predict(model.tables(), 0, 0x1000, true);
+  EXPECT(block.taken && block.end_offset == 4 && block.next_pc == 0x1100);
+  EXPECT(model.counter(0) == 6 && model.counter(1) == 1 && model.counter(2) == 1);
+  EXPECT(model.counter(kCounterDropped) == 0);
+}
+
+void test_model_credit() {
+  Model model;
+  model.echo = false;
+  int64_t now = 0;
+  sweep(model, now);
+
+  FlushEvent restart;
+  restart.record = FlushRecord{true, kRestart, 0, 0, false, false, 0x10000};
+  model.cycle(now++);
+  EXPECT(model.flush(restart) == 0 && model.end_cycle() == 0);
+  restart.tid = 1;
+  restart.record.pc = 0x20000;
+  model.cycle(now++);
+  EXPECT(model.flush(restart) == 0 && model.end_cycle() == 0);
+
+  // Thread 0 fills its 32 entries, then thread 1 may hold only 16 more
+  std::deque<std::pair<int, unsigned>> granted;
+  std::array<uint64_t, 2> pc = {0x10000, 0x20000};
+  std::array<unsigned, 2> count = {0, 0};
+  unsigned handle = 0;
+  int result = 0;
+  for (int step = 0; step < 60; step++) {
+    model.cycle(now++);
+    unsigned tid = count[0] < kFtqThreadMax ? 0 : 1;
+    if (count[tid] < (tid ? 16u : kFtqThreadMax)) {
+      result |= model.grant(tid, pc[tid]);
+      pc[tid] += 32;
+      count[tid]++;
+      granted.push_back({step, tid});
+    } else if (count[1] == 16) {
+      EXPECT(model.grant(0, pc[0]) != 0 && contains(model.last_mismatch, "credit expected=U<32"));
+      EXPECT(model.grant(1, pc[1]) != 0 && contains(model.last_mismatch, "sum=65"));
+      count[1]++;
+    }
+    if (!granted.empty() && granted.front().first + 3 == step) {
+      result |= model.alloc(granted.front().second, handle++);
+      granted.pop_front();
+    }
+    result |= model.end_cycle();
+  }
+  EXPECT(result == 0 && handle == 48 && count[1] == 17);
+}
+
+void test_model_free_timing() {
+  Model model;
+  model.echo = false;
+  int64_t now = 0;
+  sweep(model, now);
+  const int64_t start = now;
+
+  FlushEvent restart;
+  restart.record = FlushRecord{true, kRestart, 0, 0, false, false, 0x1000};
+  model.cycle(start);
+  EXPECT(model.flush(restart) == 0 && model.end_cycle() == 0);
+  model.cycle(start + 1);
+  EXPECT(model.end_cycle() == 0);
+
+  // Handle 0 retires in start + 6, is freed in start + 7 and reused from start + 8
+  int result = 0;
+  for (int64_t step = 2; step <= 8; step++) {
+    model.cycle(start + step);
+    if (step <= 5) result |= model.grant(0, 0x1000 + 32 * uint64_t(step - 2));
+    if (step == 5) result |= model.alloc(0, 0);
+    if (step == 6) {
+      result |= model.alloc(0, 1);
+      result |= model.fetch(plain_fetch(0, 0x1000));
+      result |= model.retire(0, 0, 16);
+    }
+    if (step == 7) result |= model.alloc(0, 2);
+    if (step == 8) result |= model.alloc(0, 0);
+    result |= model.end_cycle();
+  }
+  EXPECT(result == 0 && model.status_errors() == 0);
+}
+
+void test_model_sweep_errors() {
+  Model model;
+  model.echo = false;
+  model.cycle(0);
+  EXPECT(model.btb_write(15, 1, 0, kEntryMask, true) != 0 &&
+         contains(model.last_mismatch, "btb sweep row expected=0 seen=1"));
+
+  model.reset();
+  model.echo = false;
+  model.cycle(0);
+  EXPECT(model.btb_write(15, 0, 0, kEntryMask, true) == 0);
+  EXPECT(model.bim_write(0, kBimInitRow, ~uint64_t(0), true) == 0 && model.end_cycle() == 0);
+  model.cycle(1);
+  EXPECT(model.end_cycle() != 0 && contains(model.last_mismatch, "sweep expected=row 1 seen=none"));
+
+  model.reset();
+  model.echo = false;
+  model.cycle(0);
+  FlushEvent restart;
+  restart.record = FlushRecord{true, kRestart, 0, 0, false, false, 0x1000};
+  EXPECT(model.flush(restart) == 0 && model.end_cycle() == 0);
+  model.cycle(1);
+  EXPECT(model.grant(0, 0x1000) != 0 && contains(model.last_mismatch, "no grant during sweep"));
+}
+
+void test_dpi() {
+  EXPECT(hcm_reset(1) == 0);
+  long long now = 0;
+  svBitVecVal zero[3] = {0, 0, 0};
+  svBitVecVal full[3] = {~0u, ~0u, 0x1FFF};
+  svBitVecVal init[2] = {0x55555555, 0x55555555};
+  int result = 0;
+  for (int row = 0; row < int(kSweepRows); row++) {
+    result |= hcm_cycle(now++);
+    result |= hcm_btb_write(15, row, zero, full, 1);
+    if (row < int(kBimRows)) result |= hcm_bim_write(row, init, full, 1);
+    result |= hcm_end_cycle();
+  }
+  EXPECT(result == 0);
+
+  EXPECT(hcm_cycle(now++) == 0);
+  EXPECT(hcm_flush(2, kRestart, 0, 0, 0, 0, 0, 0x2000) == 0);
+  EXPECT(hcm_retire(2, 5, 1) == 0 && hcm_status_errors() == int(kErrHandle));
+  EXPECT(hcm_end_cycle() == 0);
+  EXPECT(hcm_cycle(now++) == 0 && hcm_end_cycle() == 0);
+  EXPECT(hcm_cycle(now++) == 0 && hcm_grant(2, 0x2000) == 0 && hcm_end_cycle() == 0);
+  EXPECT(hcm_counter(kCounterProtoErr) == 1 && hcm_clear_errors(kErrHandle) == 0);
+  EXPECT(hcm_status_errors() == 0);
+}
+
+// Immediate-update baseline on a four-iteration loop
+
+void test_baseline(const std::string &directory) {
+  std::string name = directory + "/tiny_loop";
+  {
+    std::ofstream trace(name + ".btr");
+    trace << "# hand-written loop\nstart 10000\n"
+             "10008 0 0 1 10004 3\n10008 0 0 1 10004 2\n10008 0 0 1 10004 2\n"
+             "10008 0 0 0 1000c 2\nend 1000c 1\n";
+    std::ofstream image(name + ".img");
+    image << "// hand-written loop\n// base 10000\n// halfwords 8\n"
+             "0013\n0000\n0013\n0000\n1063\nfe00\n0073\n0000\n";
+  }
+
+  Trace trace;
+  Image image;
+  BaselineResult result;
+  std::string error;
+  bool read = read_trace(name + ".btr", trace, error) && read_image(name + ".img", image, error);
+  EXPECT(read);
+  if (!read) return;
+  EXPECT(image.length(0x10008) == 4 && image.length(0x10010) == 0);
+  EXPECT(run_baseline(trace, image, result, error));
+  EXPECT(result.instructions == 10 && result.cond_branches == 4 && result.blocks == 4);
+  EXPECT(result.stats.cond == 4 && result.stats.mispredicted == 2);
+  EXPECT(result.cond_mpki() == 200.0);
+
+  std::ofstream broken(name + "_broken.btr");
+  broken << "start 10000\n10008 7 0 1 10004 3\nend 1000c 1\n";
+  broken.close();
+  EXPECT(!read_trace(name + "_broken.btr", trace, error));
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  std::string directory = argc > 1 ? argv[1] : ".";
+  const std::vector<std::pair<const char *, std::function<void()>>> tests = {
+      {"hashes", test_hashes},
+      {"targets", test_targets},
+      {"lfsr_and_counters", test_lfsr_and_counters},
+      {"layout", test_layout},
+      {"predict", test_predict},
+      {"history", test_history},
+      {"train_allocate", test_train_allocate},
+      {"train_window_way", test_train_window_way},
+      {"train_recent_rows", test_train_recent_rows},
+      {"train_cut_and_stats", test_train_cut_and_stats},
+      {"model_flow", test_model_flow},
+      {"model_credit", test_model_credit},
+      {"model_free_timing", test_model_free_timing},
+      {"model_sweep_errors", test_model_sweep_errors},
+      {"dpi", test_dpi},
+      {"baseline", [&directory] { test_baseline(directory); }},
+  };
+
+  int passed = 0;
+  int failed = 0;
+  for (const auto &test : tests) {
+    int before = checks_failed;
+    test.second();
+    bool good = checks_failed == before;
+    std::printf("%-20s %s\n", test.first, good ? "pass" : "FAIL");
+    (good ? passed : failed)++;
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
