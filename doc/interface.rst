@@ -160,7 +160,8 @@ Port             Dir  Width  Meaning
 ===============  ===  =====  ==============================================
 
 Every access completes in its first access cycle once ``bpu_ready`` is
-high (no wait states). Address bits 1:0 are ignored. An access to an undefined address, or a write to
+high (no wait states). An address whose bits 1:0 are not zero is
+undefined. An access to an undefined address, or a write to
 a read-only register, completes with ``apb_pslverr`` high, reads as zero
 and changes nothing.
 
@@ -196,8 +197,10 @@ offset + 4. Reading the low word latches the counter's high word, and a
 following read of that counter's high word returns the latched value, so
 the pair is consistent. A read of a high word whose low word was not the
 last counter low word read returns the live high word. A write does not
-change the latched value. A write to either word sets that word. When a write and an increment meet in one cycle the
-write wins and that cycle's increment is lost.
+change the latched value. A write to either word sets the bytes of that
+word selected by ``apb_pstrb``. When a write and an increment meet in one cycle the
+write wins and that cycle's increment is lost, even when no strobe is
+set.
 
 The counters wrap at 2^64. ``PROTO_ERR`` increments by the number of
 erroneous transactions in a cycle (up to three). For a transaction

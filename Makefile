@@ -1,0 +1,50 @@
+# Hogchoker-BPU
+
+TOP            = hc_bpu_top
+FILELIST       = rtl/hc_bpu.f
+MACRO_FILELIST = rtl/hc_bpu_macros.f
+INCLUDE        = rtl/include
+
+require = $(if $(shell command -v $(1) 2>/dev/null),,$(error $(1) is not on PATH))
+
+# Lint
+# Verilator runs without --top-module so that modules not yet reached from
+# the top are linted too. Any such module shows up as MULTITOP.
+VERILATOR_LINT = verilator --lint-only -Wall -I$(INCLUDE) lint/verilator.vlt
+
+# slang unused-signal checks are off because they can only be waived per file.
+# Verilator's UNUSED checks cover the same ground with per-signal waivers.
+# arith-op-mismatch is off because it flags every part-select base of the form
+# index * WIDTH with an integer localparam, which is plain Verilog-2005.
+SLANG_LINT = slang -q -Weverything -Werror -Wno-unused -Wno-arith-op-mismatch \
+             -I$(INCLUDE) --top $(TOP)
+
+# Elaboration
+# Yosys keeps the behavioral RAMs as memory cells and never maps them here, so
+# the default build is read as it ships and the whole run takes seconds.
+ELAB_SCRIPT = read_slang -I$(INCLUDE) -f $(FILELIST) --top $(TOP); \
+              hierarchy -check -top $(TOP); \
+              proc; \
+              check -assert; \
+              flatten; \
+              opt_clean; \
+              check -assert; \
+              select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
+
+.PHONY: help lint elab
+
+help:
+	@echo "make lint   Verilator -Wall and slang on the default and macro builds"
+	@echo "make elab   Yosys elaboration, fails on latches, loops, undriven or multiply driven nets"
+
+lint: $(FILELIST) $(MACRO_FILELIST)
+	$(call require,verilator)
+	$(call require,slang)
+	$(VERILATOR_LINT) -f $(FILELIST)
+	$(VERILATOR_LINT) +define+HC_ASAP7 -f $(FILELIST) -f $(MACRO_FILELIST)
+	$(SLANG_LINT) -f $(FILELIST)
+	$(SLANG_LINT) -DHC_ASAP7 -f $(FILELIST) -f $(MACRO_FILELIST)
+
+elab: $(FILELIST)
+	$(call require,yosys)
+	TMPDIR=/tmp yosys -q -p '$(ELAB_SCRIPT)'

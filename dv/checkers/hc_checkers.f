@@ -1,0 +1,7 @@
++incdir+rtl/include
+dv/checkers/hc_chk_ftq_shadow.sv
+dv/checkers/hc_chk_fetch.sv
+dv/checkers/hc_chk_ready.sv
+dv/checkers/hc_chk_tables.sv
+dv/checkers/hc_chk_train.sv
+dv/checkers/hc_checkers_bind.sv
