@@ -1,8 +1,8 @@
 // Hogchoker-BPU top level
 module hc_bpu_top (
-    input  wire        clk,
-    input  wire        rst_n,
-    output wire        bpu_ready,
+    input  wire clk,
+    input  wire rst_n,
+    output wire bpu_ready,
 
     // Fetch target
     output wire        ft_valid,
@@ -20,31 +20,31 @@ module hc_bpu_top (
     output wire [ 1:0] ft_slot_taken,
 
     // Resolve
-    input  wire        rs_valid,
-    input  wire [ 1:0] rs_tid,
-    input  wire [ 5:0] rs_handle,
-    input  wire [ 3:0] rs_offset,
-    input  wire [ 2:0] rs_type,
-    input  wire        rs_rvc,
-    input  wire        rs_taken,
-    input  wire [47:0] rs_target,
+    input wire        rs_valid,
+    input wire [ 1:0] rs_tid,
+    input wire [ 5:0] rs_handle,
+    input wire [ 3:0] rs_offset,
+    input wire [ 2:0] rs_type,
+    input wire        rs_rvc,
+    input wire        rs_taken,
+    input wire [47:0] rs_target,
 
     // Flush
-    input  wire        fl_valid,
-    input  wire [ 1:0] fl_tid,
-    input  wire [ 1:0] fl_kind,
-    input  wire [ 5:0] fl_handle,
-    input  wire [ 3:0] fl_offset,
-    input  wire [ 2:0] fl_type,
-    input  wire        fl_rvc,
-    input  wire        fl_taken,
-    input  wire [47:0] fl_pc,
+    input wire        fl_valid,
+    input wire [ 1:0] fl_tid,
+    input wire [ 1:0] fl_kind,
+    input wire [ 5:0] fl_handle,
+    input wire [ 3:0] fl_offset,
+    input wire [ 2:0] fl_type,
+    input wire        fl_rvc,
+    input wire        fl_taken,
+    input wire [47:0] fl_pc,
 
     // Retire
-    input  wire        rt_valid,
-    input  wire [ 1:0] rt_tid,
-    input  wire [ 5:0] rt_handle,
-    input  wire [ 4:0] rt_count,
+    input wire       rt_valid,
+    input wire [1:0] rt_tid,
+    input wire [5:0] rt_handle,
+    input wire [4:0] rt_count,
 
     // APB4 completer
     input  wire        apb_psel,
@@ -59,6 +59,466 @@ module hc_bpu_top (
     output wire        apb_pslverr
 );
 
-`include "hc_params.vh"
+  `include "hc_params.vh"
+
+  // Reset and ready
+  wire                               rst_sync_n;
+  reg                                ready;
+
+  // Arbiter
+  wire                               grant_valid_s0;
+  wire [                        1:0] grant_tid_s0;
+  wire [                       47:1] grant_pc_s0;
+
+  // s1 block
+  wire                               valid_s1;
+  wire [                        1:0] tid_s1;
+  wire [                       47:1] pc_s1;
+  wire [                        3:0] end_offset_s1;
+  wire                               taken_s1;
+  wire [                       47:1] next_pc_s1;
+  wire [                        1:0] slot_valid_s1;
+  wire [                        7:0] slot_offset_s1;
+  wire [                        5:0] slot_type_s1;
+  wire [                        1:0] slot_rvc_s1;
+  wire [                        1:0] slot_taken_s1;
+  wire                               hit_s1;
+  wire [                        1:0] hit_way_s1;
+  wire [                        3:0] way_valid_s1;
+  wire [         HC_BTB_ENTRY_W-1:0] hit_entry_s1;
+  wire [                        1:0] slot_phys_s1;
+  wire [                        1:0] bim_direction_s1;
+  wire [                        1:0] push_count_s1;
+  wire [                        1:0] push_bits_s1;
+  wire                               path_shift_s1;
+  wire [                        1:0] path_bits_s1;
+  wire [           HC_GHR_PTR_W-1:0] head_s1;
+  wire [              HC_PATH_W-1:0] path_s1;
+
+  // s2 and s3
+  wire                               valid_s2;
+  wire [                        1:0] tid_s2;
+  wire                               valid_s3;
+  wire [                        1:0] tid_s3;
+  wire                               alloc_valid_s3;
+  wire [                        1:0] alloc_tid_s3;
+  wire [           HC_PAYLOAD_W-1:0] alloc_payload_s3;
+  wire [              HC_CKPT_W-1:0] alloc_ckpt_s3;
+  wire [              HC_SNAP_W-1:0] alloc_snap_s3;
+  wire [           HC_FTQ_IDX_W-1:0] alloc_handle_s3;
+
+  // FTQ
+  wire [HC_THREADS*HC_FTQ_CNT_W-1:0] thread_entries;
+  wire                               repair_valid;
+  wire [                        1:0] repair_tid;
+  wire [                        1:0] repair_kind;
+  wire [                        3:0] repair_offset;
+  wire [                        2:0] repair_type;
+  wire                               repair_taken;
+  wire                               err_handle_set;
+  wire                               err_order_set;
+  wire [                        1:0] err_count;
+
+  // Training
+  wire                               train_valid_u2;
+  wire [                        1:0] train_tid_u2;
+  wire [                        4:0] train_count_u2;
+  wire [              HC_SNAP_W-1:0] train_snap_u2;
+  wire [                        1:0] train_resolved_u2;
+  wire [                        1:0] train_taken_u2;
+  wire                               train_cut_valid_u2;
+  wire [                        3:0] train_cut_offset_u2;
+  wire                               train_cut_incl_u2;
+  wire                               train_rec_valid_u2;
+  wire [               HC_REC_W-1:0] train_rec_u2;
+
+  // Table ports
+  wire                               btb_rd_en_s0;
+  wire [           HC_BTB_SET_W-1:0] btb_rd_row_s0;
+  wire                               bim_rd_en_s0;
+  wire [           HC_BIM_ROW_W-1:0] bim_rd_row_s0;
+  wire [            HC_BTB_WAYS-1:0] btb_wr_en;
+  wire [           HC_BTB_SET_W-1:0] btb_wr_row;
+  wire [         HC_BTB_ENTRY_W-1:0] btb_wr_data;
+  wire [         HC_BTB_ENTRY_W-1:0] btb_wr_mask;
+  wire                               bim_wr_en;
+  wire [           HC_BIM_ROW_W-1:0] bim_wr_row;
+  wire [          HC_BIM_DATA_W-1:0] bim_wr_data;
+  wire [          HC_BIM_DATA_W-1:0] bim_wr_mask;
+  wire                               sweep_busy;
+  wire                               stat_valid;
+  wire [                        1:0] stat_tid;
+  wire [                        4:0] stat_instr;
+  wire [                        1:0] stat_cond;
+  wire                               stat_misp;
+  wire                               pkt_enqueue;
+  wire                               pkt_drop;
+
+  // Controls
+  wire                               ctrl_pred_en;
+
+  // The TAGE, RAS and aging enables and the aging period have no effect until
+  // the tagged tables and return stacks are built.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                               ctrl_tage_en;
+  wire                               ctrl_ras_en;
+  wire                               ctrl_age_en;
+  wire [                        4:0] age_period;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Parts of the FTQ outputs have no reader yet. The compressed flag, the
+  // start PC and the stack fields of a repair are for the return stacks, bit 0
+  // of a PC is always zero, and the training handle is for the bound checkers.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                               repair_rvc;
+  wire [                       47:0] repair_pc;
+  wire [              HC_CKPT_W-1:0] repair_ckpt;
+  wire [           HC_FTQ_IDX_W-1:0] train_handle_u2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Resolve type, compressed flag and target reach training through the
+  // flush record, so the FTQ does not take them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                       51:0] resolve_unused = {rs_type, rs_rvc, rs_target};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Observation points
+  // The testbench reads these by hierarchical name.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                               mon_grant_valid;
+  wire [                        1:0] mon_grant_tid;
+  wire [                       47:0] mon_grant_pc;
+  wire                               mon_alloc_valid;
+  wire [                        1:0] mon_alloc_tid;
+  wire [                        5:0] mon_alloc_handle;
+  wire                               mon_btb_rd_en;
+  wire [                        9:0] mon_btb_rd_row;
+  wire                               mon_bim_rd_en;
+  wire [                        8:0] mon_bim_rd_row;
+  wire [                        3:0] mon_btb_wr_en;
+  wire [                        9:0] mon_btb_wr_row;
+  wire [                       76:0] mon_btb_wr_data;
+  wire [                       76:0] mon_btb_wr_mask;
+  wire                               mon_bim_wr_en;
+  wire [                        8:0] mon_bim_wr_row;
+  wire [                       63:0] mon_bim_wr_data;
+  wire [                       63:0] mon_bim_wr_mask;
+  wire                               mon_pkt_enqueue;
+  wire                               mon_pkt_drop;
+  wire                               mon_sweep_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Reset and ready
+  // Ready rises one cycle after the internal reset is released, so every
+  // unit is already out of reset in the first ready cycle.
+  hc_rst_sync u_rst_sync (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_sync_n)
+  );
+
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      ready <= 1'b0;
+    end else begin
+      ready <= 1'b1;
+    end
+  end
+
+  assign bpu_ready = ready;
+
+  // Arbiter
+  hc_arb u_arb (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .sweep_busy    (sweep_busy),
+      .thread_entries(thread_entries),
+      .valid_s1      (valid_s1),
+      .tid_s1        (tid_s1),
+      .next_pc_s1    (next_pc_s1),
+      .valid_s2      (valid_s2),
+      .tid_s2        (tid_s2),
+      .valid_s3      (valid_s3),
+      .tid_s3        (tid_s3),
+      .repair_valid  (repair_valid),
+      .repair_tid    (repair_tid),
+      .repair_kind   (repair_kind),
+      .repair_pc     (repair_pc[47:1]),
+      .grant_valid_s0(grant_valid_s0),
+      .grant_tid_s0  (grant_tid_s0),
+      .grant_pc_s0   (grant_pc_s0)
+  );
+
+  // BTB
+  hc_btb u_btb (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .ctrl_pred_en    (ctrl_pred_en),
+      .grant_valid_s0  (grant_valid_s0),
+      .grant_tid_s0    (grant_tid_s0),
+      .grant_pc_s0     (grant_pc_s0),
+      .btb_rd_en_s0    (btb_rd_en_s0),
+      .btb_rd_row_s0   (btb_rd_row_s0),
+      .btb_wr_en       (btb_wr_en),
+      .btb_wr_row      (btb_wr_row),
+      .btb_wr_data     (btb_wr_data),
+      .btb_wr_mask     (btb_wr_mask),
+      .bim_direction_s1(bim_direction_s1),
+      .valid_s1        (valid_s1),
+      .tid_s1          (tid_s1),
+      .pc_s1           (pc_s1),
+      .end_offset_s1   (end_offset_s1),
+      .taken_s1        (taken_s1),
+      .next_pc_s1      (next_pc_s1),
+      .slot_valid_s1   (slot_valid_s1),
+      .slot_offset_s1  (slot_offset_s1),
+      .slot_type_s1    (slot_type_s1),
+      .slot_rvc_s1     (slot_rvc_s1),
+      .slot_taken_s1   (slot_taken_s1),
+      .hit_s1          (hit_s1),
+      .hit_way_s1      (hit_way_s1),
+      .way_valid_s1    (way_valid_s1),
+      .hit_entry_s1    (hit_entry_s1),
+      .slot_phys_s1    (slot_phys_s1),
+      .push_count_s1   (push_count_s1),
+      .push_bits_s1    (push_bits_s1),
+      .path_shift_s1   (path_shift_s1),
+      .path_bits_s1    (path_bits_s1)
+  );
+
+  // Bimodal base and s2 to s3
+  hc_tage u_tage (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .grant_valid_s0  (grant_valid_s0),
+      .grant_tid_s0    (grant_tid_s0),
+      .grant_pc_s0     (grant_pc_s0[26:5]),
+      .bim_rd_en_s0    (bim_rd_en_s0),
+      .bim_rd_row_s0   (bim_rd_row_s0),
+      .bim_wr_en       (bim_wr_en),
+      .bim_wr_row      (bim_wr_row),
+      .bim_wr_data     (bim_wr_data),
+      .bim_wr_mask     (bim_wr_mask),
+      .valid_s1        (valid_s1),
+      .tid_s1          (tid_s1),
+      .pc_s1           (pc_s1),
+      .end_offset_s1   (end_offset_s1),
+      .taken_s1        (taken_s1),
+      .next_pc_s1      (next_pc_s1),
+      .slot_valid_s1   (slot_valid_s1),
+      .slot_offset_s1  (slot_offset_s1),
+      .slot_type_s1    (slot_type_s1),
+      .slot_rvc_s1     (slot_rvc_s1),
+      .slot_taken_s1   (slot_taken_s1),
+      .hit_s1          (hit_s1),
+      .hit_way_s1      (hit_way_s1),
+      .way_valid_s1    (way_valid_s1),
+      .hit_entry_s1    (hit_entry_s1),
+      .slot_phys_s1    (slot_phys_s1),
+      .bim_direction_s1(bim_direction_s1),
+      .head_s1         (head_s1),
+      .path_s1         (path_s1),
+      .repair_valid    (repair_valid),
+      .repair_tid      (repair_tid),
+      .valid_s2        (valid_s2),
+      .tid_s2          (tid_s2),
+      .valid_s3        (valid_s3),
+      .tid_s3          (tid_s3),
+      .alloc_valid_s3  (alloc_valid_s3),
+      .alloc_tid_s3    (alloc_tid_s3),
+      .alloc_payload_s3(alloc_payload_s3),
+      .alloc_ckpt_s3   (alloc_ckpt_s3),
+      .alloc_snap_s3   (alloc_snap_s3)
+  );
+
+  // History
+  hc_ghr u_ghr (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .valid_s1          (valid_s1),
+      .tid_s1            (tid_s1),
+      .push_count_s1     (push_count_s1),
+      .push_bits_s1      (push_bits_s1),
+      .path_shift_s1     (path_shift_s1),
+      .path_bits_s1      (path_bits_s1),
+      .head_s1           (head_s1),
+      .path_s1           (path_s1),
+      .repair_valid      (repair_valid),
+      .repair_tid        (repair_tid),
+      .repair_kind       (repair_kind),
+      .repair_offset     (repair_offset),
+      .repair_type       (repair_type),
+      .repair_taken      (repair_taken),
+      .repair_head       (repair_ckpt[HC_CK_HEAD_LSB+:HC_GHR_PTR_W]),
+      .repair_path       (repair_ckpt[HC_CK_PATH_LSB+:HC_PATH_W]),
+      .repair_window_bits(repair_ckpt[HC_CK_START_LSB+4+:2]),
+      .repair_slot_valid (repair_ckpt[HC_CK_SVALID_LSB+:HC_SLOTS]),
+      .repair_slot_offset(repair_ckpt[HC_CK_SOFF_LSB+:2*HC_OFFSET_W]),
+      .repair_slot_type  (repair_ckpt[HC_CK_STYPE_LSB+:2*HC_TYPE_W]),
+      .repair_slot_taken (repair_ckpt[HC_CK_STAKEN_LSB+:HC_SLOTS])
+  );
+
+  // Fetch-target queue
+  hc_ftq u_ftq (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .port_enable        (ready),
+      .alloc_valid_s3     (alloc_valid_s3),
+      .alloc_tid_s3       (alloc_tid_s3),
+      .alloc_payload_s3   (alloc_payload_s3),
+      .alloc_ckpt_s3      (alloc_ckpt_s3),
+      .alloc_snap_s3      (alloc_snap_s3),
+      .alloc_handle_s3    (alloc_handle_s3),
+      .thread_entries     (thread_entries),
+      .ft_valid           (ft_valid),
+      .ft_ready           (ft_ready),
+      .ft_hold            (ft_hold),
+      .ft_tid             (ft_tid),
+      .ft_handle          (ft_handle),
+      .ft_start_pc        (ft_start_pc),
+      .ft_end_offset      (ft_end_offset),
+      .ft_taken           (ft_taken),
+      .ft_next_pc         (ft_next_pc),
+      .ft_slot_valid      (ft_slot_valid),
+      .ft_slot_offset     (ft_slot_offset),
+      .ft_slot_type       (ft_slot_type),
+      .ft_slot_taken      (ft_slot_taken),
+      .rs_valid           (rs_valid),
+      .rs_tid             (rs_tid),
+      .rs_handle          (rs_handle),
+      .rs_offset          (rs_offset),
+      .rs_taken           (rs_taken),
+      .fl_valid           (fl_valid),
+      .fl_tid             (fl_tid),
+      .fl_kind            (fl_kind),
+      .fl_handle          (fl_handle),
+      .fl_offset          (fl_offset),
+      .fl_type            (fl_type),
+      .fl_rvc             (fl_rvc),
+      .fl_taken           (fl_taken),
+      .fl_pc              (fl_pc),
+      .rt_valid           (rt_valid),
+      .rt_tid             (rt_tid),
+      .rt_handle          (rt_handle),
+      .rt_count           (rt_count),
+      .repair_valid       (repair_valid),
+      .repair_tid         (repair_tid),
+      .repair_kind        (repair_kind),
+      .repair_offset      (repair_offset),
+      .repair_type        (repair_type),
+      .repair_rvc         (repair_rvc),
+      .repair_taken       (repair_taken),
+      .repair_pc          (repair_pc),
+      .repair_ckpt        (repair_ckpt),
+      .train_valid_u2     (train_valid_u2),
+      .train_tid_u2       (train_tid_u2),
+      .train_handle_u2    (train_handle_u2),
+      .train_count_u2     (train_count_u2),
+      .train_snap_u2      (train_snap_u2),
+      .train_resolved_u2  (train_resolved_u2),
+      .train_taken_u2     (train_taken_u2),
+      .train_cut_valid_u2 (train_cut_valid_u2),
+      .train_cut_offset_u2(train_cut_offset_u2),
+      .train_cut_incl_u2  (train_cut_incl_u2),
+      .train_rec_valid_u2 (train_rec_valid_u2),
+      .train_rec_u2       (train_rec_u2),
+      .err_handle_set     (err_handle_set),
+      .err_order_set      (err_order_set),
+      .err_count          (err_count)
+  );
+
+  // Training and sweep
+  hc_upd u_upd (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .train_valid_u2     (train_valid_u2),
+      .train_tid_u2       (train_tid_u2),
+      .train_count_u2     (train_count_u2),
+      .train_snap_u2      (train_snap_u2),
+      .train_resolved_u2  (train_resolved_u2),
+      .train_taken_u2     (train_taken_u2),
+      .train_cut_valid_u2 (train_cut_valid_u2),
+      .train_cut_offset_u2(train_cut_offset_u2),
+      .train_cut_incl_u2  (train_cut_incl_u2),
+      .train_rec_valid_u2 (train_rec_valid_u2),
+      .train_rec_u2       (train_rec_u2),
+      .btb_rd_en_s0       (btb_rd_en_s0),
+      .btb_rd_row_s0      (btb_rd_row_s0),
+      .bim_rd_en_s0       (bim_rd_en_s0),
+      .bim_rd_row_s0      (bim_rd_row_s0),
+      .btb_wr_en          (btb_wr_en),
+      .btb_wr_row         (btb_wr_row),
+      .btb_wr_data        (btb_wr_data),
+      .btb_wr_mask        (btb_wr_mask),
+      .bim_wr_en          (bim_wr_en),
+      .bim_wr_row         (bim_wr_row),
+      .bim_wr_data        (bim_wr_data),
+      .bim_wr_mask        (bim_wr_mask),
+      .sweep_busy         (sweep_busy),
+      .stat_valid         (stat_valid),
+      .stat_tid           (stat_tid),
+      .stat_instr         (stat_instr),
+      .stat_cond          (stat_cond),
+      .stat_misp          (stat_misp),
+      .pkt_enqueue        (pkt_enqueue),
+      .pkt_drop           (pkt_drop)
+  );
+
+  // Registers
+  // No override exists while the final prediction equals the fast one.
+  hc_regs u_regs (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .port_enable   (ready),
+      .apb_psel      (apb_psel),
+      .apb_penable   (apb_penable),
+      .apb_pwrite    (apb_pwrite),
+      .apb_paddr     (apb_paddr),
+      .apb_pwdata    (apb_pwdata),
+      .apb_pstrb     (apb_pstrb),
+      .apb_pprot     (apb_pprot),
+      .apb_prdata    (apb_prdata),
+      .apb_pready    (apb_pready),
+      .apb_pslverr   (apb_pslverr),
+      .ctrl_pred_en  (ctrl_pred_en),
+      .ctrl_tage_en  (ctrl_tage_en),
+      .ctrl_ras_en   (ctrl_ras_en),
+      .ctrl_age_en   (ctrl_age_en),
+      .age_period    (age_period),
+      .sweep_busy    (sweep_busy),
+      .err_handle_set(err_handle_set),
+      .err_order_set (err_order_set),
+      .err_count     (err_count),
+      .stat_valid    (stat_valid),
+      .stat_tid      (stat_tid),
+      .stat_instr    (stat_instr),
+      .stat_cond     (stat_cond),
+      .stat_misp     (stat_misp),
+      .pkt_drop      (pkt_drop),
+      .override_event(1'b0)
+  );
+
+  // Observation points
+  assign mon_grant_valid = grant_valid_s0;
+  assign mon_grant_tid = grant_tid_s0;
+  assign mon_grant_pc = {grant_pc_s0, 1'b0};
+  assign mon_alloc_valid = alloc_valid_s3;
+  assign mon_alloc_tid = alloc_tid_s3;
+  assign mon_alloc_handle = alloc_handle_s3;
+  assign mon_btb_rd_en = btb_rd_en_s0;
+  assign mon_btb_rd_row = btb_rd_row_s0;
+  assign mon_bim_rd_en = bim_rd_en_s0;
+  assign mon_bim_rd_row = bim_rd_row_s0;
+  assign mon_btb_wr_en = btb_wr_en;
+  assign mon_btb_wr_row = btb_wr_row;
+  assign mon_btb_wr_data = btb_wr_data;
+  assign mon_btb_wr_mask = btb_wr_mask;
+  assign mon_bim_wr_en = bim_wr_en;
+  assign mon_bim_wr_row = bim_wr_row;
+  assign mon_bim_wr_data = bim_wr_data;
+  assign mon_bim_wr_mask = bim_wr_mask;
+  assign mon_pkt_enqueue = pkt_enqueue;
+  assign mon_pkt_drop = pkt_drop;
+  assign mon_sweep_busy = sweep_busy;
 
 endmodule
