@@ -53,3 +53,104 @@ to ``CTRL`` whose access phase is this cycle), grant, FTQ allocation,
 fetch-target transfer, write-buffer decision, BTB and bimodal writes,
 resolve, flush, retire, end of cycle. This is the order in which the
 specification defines their effects.
+
+Tests
+-----
+
+``dv/run_tests.sh`` builds the testbench once with Verilator (the design,
+the bound checkers and the model) and runs every test below on a fixed
+seed, from random initial state and with assertions on. It prints one line
+per test and a final count, and it exits non-zero if any test failed. Logs
+are written to ``build/tb/logs``. A single test can be selected with a
+name pattern, for example ``dv/run_tests.sh four_thread``.
+
+The fetch model drives ``ft_ready`` at random and keeps one hold register
+per thread that toggles at random. The backend model walks the committed
+trace of each thread through every transferred block and raises the first
+divergence as a mispredict or not-a-branch flush. Blocks after a divergence
+are decoded from the program image as wrong path, and some of their
+branches are resolved with random outcomes before the flush removes them.
+Correct-path branches are resolved out of order, random replay flushes
+rewind the trace, and blocks retire in order once resolved. A test ends
+when every thread has retired its trace or the first 3,000 trace lines
+(fewer where the table says so). The testbench then reads every counter and
+``STATUS`` over APB and compares them with the model. Every test also
+checks from outside that an allocation always finds a free entry, that no
+thread holds more than 32 entries and that ``ft_valid`` never meets a set
+hold bit. Knobs and programs are plusargs, listed in the script.
+
+Programs under ``dv/tests/cases/tb`` are written by
+``dv/tests/cases/tb/gen_cases.py``, which assembles and runs them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Finding or target
+   * - ``single_<trace>``
+     - Every trace of the suite and ``bringup`` alone on thread 0, bit-exact
+       against the model
+     - R2, R4
+   * - ``four_thread_a``, ``_b``, ``_c``
+     - Four different traces (2,000 lines each), random ``ft_ready`` and
+       holds, bit-exact
+     - R2, target 3 run
+   * - ``zero_bubble``
+     - One thread on ``hotloop``. Every correct-path block predicted taken
+       must have its successor granted in the next cycle, and the fraction
+       is printed
+     - Target 1
+   * - ``pool_full``
+     - Long holds and slow retire on four threads, thread 3 never retires.
+       The FTQ must reach 64 entries, and the other threads must finish
+     - R1
+   * - ``flush_grant``
+     - Flushes and grants of one thread in the same cycle (at least 20)
+     - Corner case, flush and prediction of one thread
+   * - ``slot1_flush``
+     - Flushes at slot 1 of a block with two conditional slots (at least 5,
+       program ``twocond``)
+     - R4
+   * - ``rvc_calls``
+     - ``fnptr`` and ``rvcall``, with at least 50 compressed indirect calls
+       and 50 compressed returns executed
+     - R5
+   * - ``replay_reuse``
+     - Frequent replays. At least 20 replays in front of a resolved branch
+       and 20 reallocations of an entry that left with an unresolved slot
+     - R6
+   * - ``reset_traffic``
+     - Reset in mid-traffic with random inputs while ``bpu_ready`` is low.
+       In the first cycle of ``bpu_ready`` a restart flush, a retire of an
+       inactive thread (``ERR_HANDLE``) and an APB read of ``ID`` that must
+       complete in that cycle
+     - R7
+   * - ``btb_miss_loop``
+     - ``hotloop`` with retire delayed by 60 to 100 cycles, so the loop
+       branch misses the BTB many times while its instances are in flight
+       (at least 8 mispredicts)
+     - R3
+   * - ``protocol_errors``
+     - Stale resolves, flushes and retires and retires of a block that is
+       not the oldest, up to three in a cycle. ``STATUS`` and ``PROTO_ERR``
+       are compared with the model, which also sees that nothing else
+       changed
+     - Protocol errors
+   * - ``apb``
+     - ``ID`` and reset values, ``PSLVERR`` on undefined addresses and on a
+       write to ``ID``, byte strobes, unused bits, W1C, the latched high
+       word, ordered pair reads across 2^32, and a write to the high word of
+       ``PROTO_ERR`` at 16 offsets from an increment, of which exactly one
+       must lose the increment
+     - Register map
+   * - ``pred_en``
+     - ``CTRL.PRED_EN`` cleared and set at random times during four-thread
+       traffic, bit-exact
+     - ``CTRL`` timing
+   * - ``throughput``
+     - Four threads on ``stream``. After 1,500 cycles of warm-up the
+       allocations over 2,500 cycles are counted and printed as
+       ``target1 blocks_per_cycle=<x>``. The test fails below 0.95 or if a
+       flush falls inside the window
+     - Target 1, R8

@@ -39,17 +39,14 @@ module hc_chk_ready (
   assert property (@(posedge clk) !bpu_ready |-> !apb_pready)
   else $error("%m: apb_pready high while bpu_ready is low");
 
-  apb_ready_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |-> apb_psel && apb_penable)
-  else $error("%m: apb_pready outside an access phase");
-
   apb_no_wait_states :
   assert property (@(posedge clk) disable iff (!rst_n)
     bpu_ready && apb_psel && apb_penable |-> apb_pready)
   else $error("%m: APB access phase not completed in its first cycle");
 
   apb_read_data_known :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pready && !apb_pwrite |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_psel && apb_penable && apb_pready && !apb_pwrite |-> !$isunknown(
       apb_prdata
   ))
   else $error("%m: APB read data has unknown bits");

@@ -1,0 +1,89 @@
+#!/usr/bin/env bash
+# Top-level tests: builds the testbench once with Verilator and runs every test on fixed seeds.
+# Usage: dv/run_tests.sh [name filter, a grep pattern]
+set -u
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+build=$root/build/tb
+logs=$build/logs
+traces=$root/dv/tests/cases/traces
+cases=$root/dv/tests/cases/tb
+filter=${1:-.}
+jobs=${JOBS:-$(nproc)}
+
+mkdir -p "$logs"
+cd "$root" || exit 1
+
+# Build
+model_sources=$(ls dv/model/*.cc | grep -v -e hc_model_run.cc -e selftest.cc)
+checkers=()
+if [ -f dv/checkers/hc_checkers.f ]; then
+  checkers=(-f dv/checkers/hc_checkers.f)
+fi
+echo "building testbench in $build"
+if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique --timescale 1ns/1ps -j "$jobs" \
+    --top-module tb_top -Mdir "$build/obj" -o Vtb_top \
+    -CFLAGS "-O2 -I$root/dv/model" \
+    -f rtl/hc_bpu.f "${checkers[@]}" dv/tb/hc_tb_pkg.sv dv/tb/tb_top.sv $model_sources \
+    >"$logs/build.log" 2>&1; then
+  grep -m 20 -E "%Error|error:" "$logs/build.log"
+  echo "build failed, see $logs/build.log"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# Test list: name, seed, arguments
+tests=()
+for trace in "$traces"/*.btr "$cases/bringup.btr"; do
+  name=$(basename "$trace" .btr)
+  tests+=("single_$name|1|+prog0=${trace%.btr} +records=3000")
+done
+
+four_a="+prog0=$traces/quicksort +prog1=$traces/fnptr +prog2=$traces/interp +prog3=$traces/pair"
+four_b="+prog0=$traces/crc32 +prog1=$traces/listwalk +prog2=$traces/strsearch +prog3=$traces/calls"
+four_c="+prog0=$traces/matmul +prog1=$traces/ackermann +prog2=$traces/sieve +prog3=$traces/period4"
+holds="+ready=600 +hold_on=50 +hold_off=100"
+fast="+ready=1000 +hold_on=0 +replay=0 +resolve_max=3 +retire_min=1 +retire_max=2 +flush_min=1 +flush_max=3"
+
+tests+=(
+  "four_thread_a|2|$four_a +records=2000 $holds"
+  "four_thread_b|3|$four_b +records=2000 $holds"
+  "four_thread_c|4|$four_c +records=2000 $holds +replay=30"
+  "zero_bubble|5|+prog0=$cases/hotloop $fast +measure_bubbles"
+  "pool_full|6|$four_a +records=1500 +ready=800 +hold_on=200 +hold_off=20 +retire_min=20 +retire_max=80 +retire_rate=300 +idle=3 +need_occupancy=64"
+  "flush_grant|7|+prog0=$traces/period4 +prog1=$traces/listwalk +records=2000 +flush_min=1 +flush_max=3 +need_flush_grant=20"
+  "slot1_flush|8|+prog0=$cases/twocond +records=3000 +need_slot1=5"
+  "rvc_calls|9|+prog0=$traces/fnptr +prog1=$cases/rvcall +records=3000 +need_rvc_calls=50 +need_rvc_returns=50"
+  "replay_reuse|10|+prog0=$traces/quicksort +prog1=$cases/bringup +records=2000 +replay=100 +need_replay_resolved=20 +need_reuse=20"
+  "reset_traffic|11|+test=reset $four_b +records=1500"
+  "btb_miss_loop|12|+prog0=$cases/hotloop +records=400 +retire_min=60 +retire_max=100 +flush_min=1 +flush_max=2 +replay=0 +need_mispredicts=8"
+  "protocol_errors|13|$four_c +records=1500 +errors=20 +need_errors=100"
+  "apb|14|+test=apb +prog0=$cases/bringup +prog1=$cases/rvcall"
+  "pred_en|15|+test=pred_en $four_a +records=2000"
+  "throughput|16|+test=throughput +prog0=$cases/stream +prog1=$cases/stream +prog2=$cases/stream +prog3=$cases/stream $fast +wrong_resolve=0"
+)
+
+# Run
+passed=0
+failed=0
+for entry in "${tests[@]}"; do
+  IFS='|' read -r name seed args <<<"$entry"
+  echo "$name" | grep -q -E "$filter" || continue
+  log=$logs/$name.log
+  # shellcheck disable=SC2086
+  "$build/obj/Vtb_top" +verilator+seed+"$seed" +verilator+rand+reset+2 +seed="$seed" $args >"$log" 2>&1
+  status=$?
+  if [ $status -eq 0 ] && grep -q "^PASS " "$log"; then
+    passed=$((passed + 1))
+    extra=$(grep -m 1 -E "^target1 |fraction" "$log")
+    printf "PASS %-22s seed %-3s %s\n" "$name" "$seed" "$extra"
+  else
+    failed=$((failed + 1))
+    reason=$(grep -m 1 -E "^FAIL |%Error|Assertion" "$log")
+    printf "FAIL %-22s seed %-3s %s\n" "$name" "$seed" "${reason:-exit status $status, see $log}"
+  fi
+done
+
+echo "$passed passed, $failed failed"
+[ $failed -eq 0 ]

@@ -1,0 +1,945 @@
+// Hogchoker-BPU top-level testbench
+`timescale 1ns / 1ps
+
+module tb_top;
+  import hc_tb_pkg::*;
+
+  localparam realtime HalfPeriod = 1.5ns;
+  localparam realtime DriveDelay = 0.2ns;
+  localparam realtime SampleDelay = 2.5ns;
+
+  // Counters in model index order
+  function automatic bit [11:0] counter_address(int index);
+    if (index < 12) return 12'h100 + 12'(32 * (index / 3) + 8 * (index % 3));
+    return 12'h180 + 12'(8 * (index - 12));
+  endfunction
+
+  function automatic string counter_name(int index);
+    string kinds[3] = '{"RETIRED", "COND", "MISP"};
+    string totals[3] = '{"DROPPED", "OVERRIDES", "PROTO_ERR"};
+    if (index < 12) return $sformatf("%s_T%0d", kinds[index % 3], index / 3);
+    return totals[index - 12];
+  endfunction
+
+  logic        clk = 0;
+  logic        rst_n = 1;
+  wire         bpu_ready;
+  wire         ft_valid;
+  logic        ft_ready = 0;
+  logic [ 3:0] ft_hold = 0;
+  wire  [ 1:0] ft_tid;
+  wire  [ 5:0] ft_handle;
+  wire  [47:0] ft_start_pc;
+  wire  [ 3:0] ft_end_offset;
+  wire         ft_taken;
+  wire  [47:0] ft_next_pc;
+  wire  [ 1:0] ft_slot_valid;
+  wire  [ 7:0] ft_slot_offset;
+  wire  [ 5:0] ft_slot_type;
+  wire  [ 1:0] ft_slot_taken;
+  logic        rs_valid = 0;
+  logic [ 1:0] rs_tid = 0;
+  logic [ 5:0] rs_handle = 0;
+  logic [ 3:0] rs_offset = 0;
+  logic [ 2:0] rs_type = 0;
+  logic        rs_rvc = 0;
+  logic        rs_taken = 0;
+  logic [47:0] rs_target = 0;
+  logic        fl_valid = 0;
+  logic [ 1:0] fl_tid = 0;
+  logic [ 1:0] fl_kind = 0;
+  logic [ 5:0] fl_handle = 0;
+  logic [ 3:0] fl_offset = 0;
+  logic [ 2:0] fl_type = 0;
+  logic        fl_rvc = 0;
+  logic        fl_taken = 0;
+  logic [47:0] fl_pc = 0;
+  logic        rt_valid = 0;
+  logic [ 1:0] rt_tid = 0;
+  logic [ 5:0] rt_handle = 0;
+  logic [ 4:0] rt_count = 0;
+  logic        apb_psel = 0;
+  logic        apb_penable = 0;
+  logic        apb_pwrite = 0;
+  logic [11:0] apb_paddr = 0;
+  logic [31:0] apb_pwdata = 0;
+  logic [ 3:0] apb_pstrb = 0;
+  logic [ 2:0] apb_pprot = 0;
+  wire  [31:0] apb_prdata;
+  wire         apb_pready;
+  wire         apb_pslverr;
+
+  hc_bpu_top u_bpu (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .bpu_ready     (bpu_ready),
+      .ft_valid      (ft_valid),
+      .ft_ready      (ft_ready),
+      .ft_hold       (ft_hold),
+      .ft_tid        (ft_tid),
+      .ft_handle     (ft_handle),
+      .ft_start_pc   (ft_start_pc),
+      .ft_end_offset (ft_end_offset),
+      .ft_taken      (ft_taken),
+      .ft_next_pc    (ft_next_pc),
+      .ft_slot_valid (ft_slot_valid),
+      .ft_slot_offset(ft_slot_offset),
+      .ft_slot_type  (ft_slot_type),
+      .ft_slot_taken (ft_slot_taken),
+      .rs_valid      (rs_valid),
+      .rs_tid        (rs_tid),
+      .rs_handle     (rs_handle),
+      .rs_offset     (rs_offset),
+      .rs_type       (rs_type),
+      .rs_rvc        (rs_rvc),
+      .rs_taken      (rs_taken),
+      .rs_target     (rs_target),
+      .fl_valid      (fl_valid),
+      .fl_tid        (fl_tid),
+      .fl_kind       (fl_kind),
+      .fl_handle     (fl_handle),
+      .fl_offset     (fl_offset),
+      .fl_type       (fl_type),
+      .fl_rvc        (fl_rvc),
+      .fl_taken      (fl_taken),
+      .fl_pc         (fl_pc),
+      .rt_valid      (rt_valid),
+      .rt_tid        (rt_tid),
+      .rt_handle     (rt_handle),
+      .rt_count      (rt_count),
+      .apb_psel      (apb_psel),
+      .apb_penable   (apb_penable),
+      .apb_pwrite    (apb_pwrite),
+      .apb_paddr     (apb_paddr),
+      .apb_pwdata    (apb_pwdata),
+      .apb_pstrb     (apb_pstrb),
+      .apb_pprot     (apb_pprot),
+      .apb_prdata    (apb_prdata),
+      .apb_pready    (apb_pready),
+      .apb_pslverr   (apb_pslverr)
+  );
+
+  // Observation points
+  wire        mon_grant_valid = u_bpu.mon_grant_valid;
+  wire [ 1:0] mon_grant_tid = u_bpu.mon_grant_tid;
+  wire [47:0] mon_grant_pc = u_bpu.mon_grant_pc;
+  wire        mon_alloc_valid = u_bpu.mon_alloc_valid;
+  wire [ 1:0] mon_alloc_tid = u_bpu.mon_alloc_tid;
+  wire [ 5:0] mon_alloc_handle = u_bpu.mon_alloc_handle;
+  wire [ 3:0] mon_btb_wr_en = u_bpu.mon_btb_wr_en;
+  wire [ 9:0] mon_btb_wr_row = u_bpu.mon_btb_wr_row;
+  wire [76:0] mon_btb_wr_data = u_bpu.mon_btb_wr_data;
+  wire [76:0] mon_btb_wr_mask = u_bpu.mon_btb_wr_mask;
+  wire        mon_bim_wr_en = u_bpu.mon_bim_wr_en;
+  wire [ 8:0] mon_bim_wr_row = u_bpu.mon_bim_wr_row;
+  wire [63:0] mon_bim_wr_data = u_bpu.mon_bim_wr_data;
+  wire [63:0] mon_bim_wr_mask = u_bpu.mon_bim_wr_mask;
+  wire        mon_pkt_enqueue = u_bpu.mon_pkt_enqueue;
+  wire        mon_pkt_drop = u_bpu.mon_pkt_drop;
+  wire        mon_sweep_busy = u_bpu.mon_sweep_busy;
+
+  // Clock and the two points of every cycle
+  event drive_ev;
+  event sample_ev;
+
+  always #HalfPeriod clk = ~clk;
+
+  always @(posedge clk) begin
+    #DriveDelay;
+    ->drive_ev;
+    #SampleDelay;
+    ->sample_ev;
+  end
+
+  // Run state
+  string  test_name;
+  int     seed;
+  longint cycle;
+  longint max_cycles;
+  longint stall_limit;
+  Rng     rng;
+  Rng     apb_rng;
+  Knobs   knobs;
+  Backend backend;
+  bit     traffic_on;
+  bit     verbose;
+  bit     drive_junk;
+  bit     ready_seen;
+  longint first_ready_cycle;
+  bit     retire_error_first_ready;
+  bit     toggle_stop;
+  bit     toggle_done;
+  int     retire_error_tid;
+  longint retire_error_cycle = -1;
+  bit [3:0] hold_register;
+  bit [3:0] ctrl_shadow = 4'hF;
+  longint counter_adjust[15];
+
+  // This cycle's port transactions
+  flush_t        flush_now;
+  resolve_port_t resolve_now;
+  retire_port_t  retire_now;
+  bit            transfer_blocked;
+
+  // FTQ occupancy as seen from outside
+  int     entry_owner[64];
+  longint entry_free_from[64];
+  int     alloc_order[4][$];
+  int     occupancy_max;
+
+  // Measurements
+  localparam int Ring = 4096;
+  longint grant_cycle_ring[Ring];
+  int     grant_tid_ring[Ring];
+  longint unsigned grant_pc_ring[Ring];
+  longint alloc_grant_cycle[64];
+  longint taken_blocks;
+  longint taken_next_cycle;
+  longint flush_grant_same;
+  longint transfers_dropped;
+  longint transfers;
+  longint grants;
+  longint throughput_start = -1;
+  longint throughput_cycles;
+  longint throughput_allocs;
+  longint throughput_flushes;
+  int     proto_errors_sent;
+
+  function automatic void fail(string message);
+    $display("FAIL %s seed %0d cycle %0d: %s", test_name, seed, cycle, message);
+    $fatal(1, "test %s failed", test_name);
+  endfunction
+
+  function automatic void check_model(int status, string event_name);
+    if (status != 0) fail($sformatf("reference model disagrees at %s (see model message above)",
+                                    event_name));
+  endfunction
+
+  function automatic int plusarg_int(string name, int fallback);
+    int value;
+    if ($value$plusargs({name, "=%d"}, value)) return value;
+    return fallback;
+  endfunction
+
+  // Setup
+  function automatic void load_programs();
+    string path;
+    string message;
+    Workload workload;
+    int records = plusarg_int("records", 0);
+    for (int t = 0; t < 4; t++) begin
+      if (!$value$plusargs($sformatf("prog%0d=%%s", t), path)) continue;
+      workload = new(path);
+      message = workload.load(path, records);
+      if (message != "") fail(message);
+      backend.threads[t].workload = workload;
+      backend.threads[t].enabled = 1;
+      backend.threads[t].stop_pos = (records != 0 && workload.trace.size() > records) ?
+          records : workload.trace.size();
+    end
+    if (plusarg_int("idle", -1) >= 0) backend.threads[plusarg_int("idle", -1)].idle = 1;
+  endfunction
+
+  function automatic void read_knobs();
+    knobs.ready_permille = plusarg_int("ready", knobs.ready_permille);
+    knobs.hold_on_permille = plusarg_int("hold_on", knobs.hold_on_permille);
+    knobs.hold_off_permille = plusarg_int("hold_off", knobs.hold_off_permille);
+    knobs.resolve_min = plusarg_int("resolve_min", knobs.resolve_min);
+    knobs.resolve_max = plusarg_int("resolve_max", knobs.resolve_max);
+    knobs.flush_min = plusarg_int("flush_min", knobs.flush_min);
+    knobs.flush_max = plusarg_int("flush_max", knobs.flush_max);
+    knobs.retire_min = plusarg_int("retire_min", knobs.retire_min);
+    knobs.retire_max = plusarg_int("retire_max", knobs.retire_max);
+    knobs.retire_permille = plusarg_int("retire_rate", knobs.retire_permille);
+    knobs.replay_permille = plusarg_int("replay", knobs.replay_permille);
+    knobs.wrong_resolve_permille = plusarg_int("wrong_resolve", knobs.wrong_resolve_permille);
+    knobs.error_permille = plusarg_int("errors", knobs.error_permille);
+  endfunction
+
+  function automatic void reset_bench_state();
+    backend.reset_all();
+    foreach (entry_owner[h]) begin
+      entry_owner[h] = -1;
+      entry_free_from[h] = 0;
+    end
+    foreach (alloc_order[t]) alloc_order[t].delete();
+    foreach (counter_adjust[i]) counter_adjust[i] = 0;
+    ctrl_shadow = 4'hF;
+    hold_register = 0;
+    ready_seen = 0;
+  endfunction
+
+  // Drive point: fetch model and backend choices for this cycle
+  function automatic void drive_ports();
+    bit error_cycle;
+    bit directed_error;
+    int error_mask;
+    int tid;
+    int handle;
+
+    flush_now = '{default: 0};
+    resolve_now = '{default: 0};
+    retire_now = '{default: 0};
+    transfer_blocked = 0;
+
+    for (int t = 0; t < 4; t++)
+      if (hold_register[t] ? rng.chance(knobs.hold_off_permille) : rng.chance(knobs.hold_on_permille))
+        hold_register[t] = ~hold_register[t];
+    ft_hold = hold_register;
+    ft_ready = rng.chance(knobs.ready_permille);
+
+    if (rst_n && bpu_ready && !ready_seen) begin
+      ready_seen = 1;
+      first_ready_cycle = cycle + 1;
+    end
+
+    directed_error = rst_n && bpu_ready &&
+        ((retire_error_first_ready && first_ready_cycle == cycle + 1) ||
+         retire_error_cycle == cycle + 1);
+
+    if (!bpu_ready && drive_junk) begin
+      flush_now = '{1, rng.below(4), rng.below(4), rng.below(64), rng.below(16), rng.below(8),
+                    rng.below(2), rng.below(2), rng.next() & 48'hFFFF_FFFF_FFFE, 1};
+      resolve_now = '{1, rng.below(4), rng.below(64), rng.below(16), rng.below(8), rng.below(2),
+                      rng.below(2), rng.next() & 48'hFFFF_FFFF_FFFE, 1};
+      retire_now = '{1, rng.below(4), rng.below(64), rng.below(17), 1};
+    end else if (rst_n && bpu_ready && traffic_on) begin
+      error_cycle = knobs.error_permille > 0 && rng.chance(knobs.error_permille);
+      error_mask = error_cycle ? rng.between(1, 7) : 0;
+      if (error_cycle) ft_ready = 0;
+
+      // Protocol errors replace the normal transaction of their port
+      if (error_mask[0]) begin
+        tid = rng.below(4);
+        handle = backend.stale_handle(tid);
+        if (handle >= 0) begin
+          flush_now = '{1, tid, rng.below(2) == 0 ? KindMispredict :
+                        (rng.below(2) == 0 ? KindReplay : KindNotBranch),
+                        handle, rng.below(16), rng.below(8), rng.below(2), rng.below(2),
+                        rng.next() & 48'hFFFF_FFFF_FFFE, 1};
+          proto_errors_sent++;
+        end
+      end else if (!error_cycle) begin
+        flush_now = backend.choose_flush(cycle + 1);
+      end
+
+      if (error_mask[1]) begin
+        tid = rng.below(4);
+        handle = backend.stale_handle(tid);
+        if (handle >= 0) begin
+          resolve_now = '{1, tid, handle, rng.below(16), rng.below(6), rng.below(2), rng.below(2),
+                          rng.next() & 48'hFFFF_FFFF_FFFE, 1};
+          proto_errors_sent++;
+        end
+      end else begin
+        resolve_now = backend.choose_resolve(cycle + 1);
+      end
+
+      if (directed_error) begin
+        retire_now = '{1, retire_error_tid, backend.stale_handle(retire_error_tid), 0, 1};
+        proto_errors_sent++;
+      end else if (error_mask[2]) begin
+        tid = rng.below(4);
+        if (backend.threads[tid].blocks.size() >= 2 && rng.below(2) == 0) begin
+          handle = backend.threads[tid].blocks[rng.between(1, backend.threads[tid].blocks.size() - 1)].handle;
+        end else begin
+          handle = backend.stale_handle(tid);
+        end
+        if (handle >= 0) begin
+          retire_now = '{1, tid, handle, rng.below(17), 1};
+          proto_errors_sent++;
+        end
+      end else begin
+        retire_now = backend.choose_retire(cycle + 1);
+      end
+    end
+
+    // Directed erroneous retire in the first cycle of bpu_ready, or at a chosen cycle
+    if (directed_error && !traffic_on) begin
+      retire_now = '{1, retire_error_tid, backend.stale_handle(retire_error_tid), 0, 1};
+      proto_errors_sent++;
+    end
+
+    fl_valid = flush_now.valid;
+    fl_tid = flush_now.tid[1:0];
+    fl_kind = flush_now.kind[1:0];
+    fl_handle = flush_now.handle[5:0];
+    fl_offset = flush_now.offset[3:0];
+    fl_type = flush_now.branch_type[2:0];
+    fl_rvc = flush_now.rvc;
+    fl_taken = flush_now.taken;
+    fl_pc = flush_now.pc[47:0];
+    rs_valid = resolve_now.valid;
+    rs_tid = resolve_now.tid[1:0];
+    rs_handle = resolve_now.handle[5:0];
+    rs_offset = resolve_now.offset[3:0];
+    rs_type = resolve_now.kind[2:0];
+    rs_rvc = resolve_now.rvc;
+    rs_taken = resolve_now.taken;
+    rs_target = resolve_now.target[47:0];
+    rt_valid = retire_now.valid;
+    rt_tid = retire_now.tid[1:0];
+    rt_handle = retire_now.handle[5:0];
+    rt_count = retire_now.count[4:0];
+  endfunction
+
+  // FTQ occupancy: entries held per thread, in allocation order
+  function automatic void free_entry(int handle);
+    entry_owner[handle] = -1;
+    entry_free_from[handle] = cycle + 2;
+  endfunction
+
+  function automatic void track_ports();
+    int tid;
+    int index;
+    int total;
+
+    if (mon_alloc_valid) begin
+      if (entry_owner[mon_alloc_handle] != -1 || cycle < entry_free_from[mon_alloc_handle])
+        fail($sformatf("thread %0d allocated entry %0d, which is not free (owner %0d, free from cycle %0d)",
+                       mon_alloc_tid, mon_alloc_handle, entry_owner[mon_alloc_handle],
+                       entry_free_from[mon_alloc_handle]));
+      entry_owner[mon_alloc_handle] = mon_alloc_tid;
+      alloc_order[mon_alloc_tid].push_back(mon_alloc_handle);
+      alloc_grant_cycle[mon_alloc_handle] = cycle - 3;
+      backend.note_allocation(mon_alloc_handle);
+    end
+
+    if (flush_now.valid && !flush_now.erroneous) begin
+      tid = flush_now.tid;
+      if (flush_now.kind == KindRestart) begin
+        foreach (alloc_order[tid][i]) free_entry(alloc_order[tid][i]);
+        alloc_order[tid].delete();
+      end else begin
+        index = -1;
+        foreach (alloc_order[tid][i]) if (alloc_order[tid][i] == flush_now.handle) index = i;
+        if (index < 0) fail($sformatf("flush names entry %0d, which thread %0d does not hold",
+                                      flush_now.handle, tid));
+        while (alloc_order[tid].size() > index + 1) free_entry(alloc_order[tid].pop_back());
+      end
+    end
+
+    if (retire_now.valid && !retire_now.erroneous) begin
+      tid = retire_now.tid;
+      if (alloc_order[tid].size() == 0 || alloc_order[tid][0] != retire_now.handle)
+        fail($sformatf("retire of entry %0d is not the oldest of thread %0d", retire_now.handle, tid));
+      free_entry(alloc_order[tid].pop_front());
+    end
+
+    total = 0;
+    foreach (alloc_order[t]) begin
+      if (alloc_order[t].size() > 32) fail($sformatf("thread %0d holds %0d entries", t,
+                                                     alloc_order[t].size()));
+      total += alloc_order[t].size();
+    end
+    if (total > 64) fail($sformatf("%0d entries held", total));
+    if (total > occupancy_max) occupancy_max = total;
+  endfunction
+
+  // Sample point: observe, call the model in event order, then update the fetch and backend models
+  function automatic void sample_ports();
+    Block  block;
+    int    slot;
+    longint grant_cycle;
+    int    ring_index;
+
+    cycle++;
+    if (!rst_n) return;
+
+    if (!bpu_ready && (ft_valid || apb_pready))
+      fail("ft_valid or apb_pready high before bpu_ready");
+    if (ft_valid && ft_hold[ft_tid]) fail($sformatf("ft_valid for thread %0d while its hold bit is set", ft_tid));
+
+    check_model(hcm_cycle(cycle), "cycle start");
+
+    if (verbose)
+      $display("cycle %0d: ready %0d grant %0d/t%0d/%h alloc %0d/t%0d/h%0d ft %0d%0d/t%0d/h%0d/%h btb_wr %b/%0d bim_wr %0d/%0d sweep %0d pkt %0d%0d rs %0d fl %0d rt %0d",
+               cycle, bpu_ready, mon_grant_valid, mon_grant_tid, mon_grant_pc, mon_alloc_valid,
+               mon_alloc_tid, mon_alloc_handle, ft_valid, ft_ready, ft_tid, ft_handle, ft_start_pc,
+               mon_btb_wr_en, mon_btb_wr_row, mon_bim_wr_en, mon_bim_wr_row, mon_sweep_busy,
+               mon_pkt_enqueue, mon_pkt_drop, rs_valid, fl_valid, rt_valid);
+
+    if (apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr) begin
+      if (apb_paddr == 12'h004) begin
+        if (apb_pstrb[0]) ctrl_shadow = apb_pwdata[3:0];
+        check_model(hcm_ctrl_write(int'(ctrl_shadow)), "CTRL write");
+      end else if (apb_paddr == 12'h00C) begin
+        check_model(hcm_clear_errors(apb_pstrb[0] ? int'(apb_pwdata[2:1]) << 1 : 0), "STATUS write");
+      end
+    end
+
+    if (mon_grant_valid) begin
+      grants++;
+      check_model(hcm_grant(int'(mon_grant_tid), longint'(mon_grant_pc)), "grant");
+      ring_index = int'(cycle % Ring);
+      grant_cycle_ring[ring_index] = cycle;
+      grant_tid_ring[ring_index] = mon_grant_tid;
+      grant_pc_ring[ring_index] = mon_grant_pc;
+    end
+    if (mon_alloc_valid)
+      check_model(hcm_alloc(int'(mon_alloc_tid), int'(mon_alloc_handle)), "allocation");
+    if (ft_valid && ft_ready)
+      check_model(hcm_fetch(int'(ft_tid), int'(ft_handle), longint'(ft_start_pc), int'(ft_end_offset),
+                            int'(ft_taken), longint'(ft_next_pc), int'(ft_slot_valid),
+                            int'(ft_slot_offset), int'(ft_slot_type), int'(ft_slot_taken)),
+                  "fetch-target transfer");
+    if (mon_pkt_enqueue || mon_pkt_drop)
+      check_model(hcm_packet(int'(mon_pkt_enqueue), int'(mon_pkt_drop)), "write-buffer decision");
+    if (mon_btb_wr_en != 0)
+      check_model(hcm_btb_write(int'(mon_btb_wr_en), int'(mon_btb_wr_row), mon_btb_wr_data,
+                                mon_btb_wr_mask, int'(mon_sweep_busy)), "BTB write");
+    if (mon_bim_wr_en)
+      check_model(hcm_bim_write(int'(mon_bim_wr_row), mon_bim_wr_data, mon_bim_wr_mask,
+                                int'(mon_sweep_busy)), "bimodal write");
+
+    if (bpu_ready) begin
+      if (resolve_now.valid)
+        check_model(hcm_resolve(resolve_now.tid, resolve_now.handle, resolve_now.offset,
+                                resolve_now.kind, resolve_now.rvc, resolve_now.taken,
+                                longint'(resolve_now.target)), "resolve");
+      if (flush_now.valid)
+        check_model(hcm_flush(flush_now.tid, flush_now.kind, flush_now.handle, flush_now.offset,
+                              flush_now.branch_type, flush_now.rvc, flush_now.taken,
+                              longint'(flush_now.pc)), "flush");
+      if (retire_now.valid)
+        check_model(hcm_retire(retire_now.tid, retire_now.handle, retire_now.count), "retire");
+    end
+    check_model(hcm_end_cycle(), "end of cycle");
+
+    if (!bpu_ready) return;
+    track_ports();
+
+    if (flush_now.valid && !flush_now.erroneous && mon_grant_valid && mon_grant_tid == flush_now.tid)
+      flush_grant_same++;
+
+    // Fetch model: a block of a thread flushed in this cycle is younger than the flushed one
+    if (ft_valid && ft_ready) begin
+      transfers++;
+      if (flush_now.valid && !flush_now.erroneous && flush_now.tid == ft_tid) begin
+        transfers_dropped++;
+      end else begin
+        block = new();
+        block.tid = ft_tid;
+        block.handle = ft_handle;
+        block.start_pc = ft_start_pc;
+        block.end_offset = ft_end_offset;
+        block.taken = ft_taken;
+        block.next_pc = ft_next_pc;
+        block.slot_valid = ft_slot_valid;
+        for (slot = 0; slot < 2; slot++) begin
+          block.slot_offset[slot] = int'(ft_slot_offset[4*slot+:4]);
+          block.slot_type[slot] = int'(ft_slot_type[3*slot+:3]);
+          block.slot_taken[slot] = ft_slot_taken[slot];
+        end
+        backend.accept(block, cycle);
+        if (backend.failure != "") fail(backend.failure);
+      end
+
+      // Zero-bubble check: the grant after a taken block's grant
+      if (ft_taken && block != null && block.path == PathCorrect) begin
+        grant_cycle = alloc_grant_cycle[ft_handle];
+        ring_index = int'((grant_cycle + 1) % Ring);
+        taken_blocks++;
+        if (grant_cycle_ring[ring_index] == grant_cycle + 1 &&
+            grant_tid_ring[ring_index] == ft_tid && grant_pc_ring[ring_index] == ft_next_pc)
+          taken_next_cycle++;
+      end
+    end
+
+    // Throughput window
+    if (throughput_start >= 0 && cycle >= throughput_start &&
+        cycle < throughput_start + throughput_cycles) begin
+      if (mon_alloc_valid) throughput_allocs++;
+      if (flush_now.valid && flush_now.kind != KindRestart) throughput_flushes++;
+    end
+
+    // Watchdogs
+    if (cycle > max_cycles) fail($sformatf("no completion within %0d cycles", max_cycles));
+    foreach (backend.threads[t]) begin
+      if (backend.threads[t].restart_due || !backend.threads[t].started) continue;
+      if (flush_now.valid && flush_now.kind == KindRestart && flush_now.tid == t)
+        backend.threads[t].last_progress = cycle;
+      if (backend.threads[t].enabled && !backend.threads[t].idle && !backend.threads[t].finished &&
+          cycle - backend.threads[t].last_progress > stall_limit)
+        fail($sformatf("thread %0d retired nothing for %0d cycles, %s", t, stall_limit,
+                       backend.threads[t].describe()));
+    end
+  endfunction
+
+  initial begin
+    forever begin
+      @(drive_ev);
+      drive_ports();
+      @(sample_ev);
+      sample_ports();
+    end
+  end
+
+  // APB driver
+  task automatic apb_transfer(input bit write, input bit [11:0] address, input bit [31:0] data,
+                              input bit [3:0] strobe, output bit [31:0] read_data,
+                              output bit error);
+    @(drive_ev);
+    apb_psel = 1;
+    apb_penable = 0;
+    apb_pwrite = write;
+    apb_paddr = address;
+    apb_pwdata = write ? data : apb_rng.next();
+    apb_pstrb = write ? strobe : 4'h0;
+    apb_pprot = apb_rng.below(8);
+    @(drive_ev);
+    apb_penable = 1;
+    forever begin
+      @(sample_ev);
+      if (apb_pready) break;
+      @(drive_ev);
+    end
+    read_data = apb_prdata;
+    error = apb_pslverr;
+    @(drive_ev);
+    apb_psel = 0;
+    apb_penable = 0;
+  endtask
+
+  task automatic apb_read(input bit [11:0] address, output bit [31:0] value);
+    bit error;
+    apb_transfer(0, address, 0, 0, value, error);
+    if (error) fail($sformatf("PSLVERR on read of %h", address));
+  endtask
+
+  task automatic apb_write(input bit [11:0] address, input bit [31:0] value,
+                           input bit [3:0] strobe = 4'hF);
+    bit [31:0] ignored;
+    bit error;
+    apb_transfer(1, address, value, strobe, ignored, error);
+    if (error) fail($sformatf("PSLVERR on write of %h", address));
+  endtask
+
+  task automatic apb_expect(input bit [11:0] address, input bit [31:0] expected, input string what);
+    bit [31:0] value;
+    apb_read(address, value);
+    if (value !== expected) fail($sformatf("%s at %h reads %h, expected %h", what, address, value, expected));
+  endtask
+
+  task automatic apb_expect_error(input bit write, input bit [11:0] address);
+    bit [31:0] value;
+    bit error;
+    apb_transfer(write, address, 32'hFFFF_FFFF, 4'hF, value, error);
+    if (!error) fail($sformatf("no PSLVERR for %s of %h", write ? "write" : "read", address));
+    if (!write && value != 0) fail($sformatf("erroneous read of %h returns %h", address, value));
+  endtask
+
+  task automatic apb_read64(input bit [11:0] address, output longint unsigned value);
+    bit [31:0] low, high;
+    apb_read(address, low);
+    apb_read(address + 4, high);
+    value = {high, low};
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(sample_ev);
+  endtask
+
+  // Counters and STATUS against the model at a quiet point
+  task automatic check_registers();
+    longint unsigned value, expected;
+    bit [31:0] status;
+    for (int i = 0; i < 15; i++) begin
+      apb_read64(counter_address(i), value);
+      expected = longint'(hcm_counter(i)) + counter_adjust[i];
+      if (value != expected)
+        fail($sformatf("%s reads %0d, model expects %0d", counter_name(i), value, expected));
+      $display("counter %-10s %0d", counter_name(i), value);
+    end
+    apb_read(12'h00C, status);
+    if (status[0]) fail("STATUS.SWEEP_BUSY still set at the end");
+    if (int'(status & 32'h6) != (hcm_status_errors() & 6))
+      fail($sformatf("STATUS error bits %b, model has %b", status[2:1], 2'(hcm_status_errors() >> 1)));
+  endtask
+
+  task automatic wait_for_traffic_end();
+    while (!backend.all_finished()) @(sample_ev);
+    wait_cycles(64);
+  endtask
+
+  task automatic apply_reset(int low_cycles);
+    @(sample_ev);
+    #0.1ns;
+    rst_n = 0;
+    check_model(hcm_reset(seed), "reset");
+    reset_bench_state();
+    repeat (low_cycles) @(sample_ev);
+    #0.1ns;
+    rst_n = 1;
+  endtask
+
+  task automatic wait_ready();
+    while (!ready_seen) @(sample_ev);
+  endtask
+
+  // Directed sequences
+  task automatic run_apb_checks();
+    bit [31:0] value;
+    bit [31:0] low_before, low_after;
+    longint unsigned wide;
+    int lost;
+    int lost_at;
+    bit [11:0] undefined[$] = '{12'h010, 12'h014, 12'h0FC, 12'h118, 12'h11C, 12'h178, 12'h17C,
+                                12'h198, 12'h1A0, 12'h200, 12'hFFC};
+
+    wait_ready();
+    apb_read(12'h00C, value);
+    if (!value[0]) fail("STATUS.SWEEP_BUSY clear right after reset");
+
+    // Reset values
+    apb_expect(12'h000, 32'h4843_4250, "ID");
+    apb_expect(12'h004, 32'h0000_000F, "CTRL reset value");
+    apb_expect(12'h008, 32'h0000_0012, "AGE_PERIOD reset value");
+    for (int i = 0; i < 15; i++) begin
+      apb_expect(counter_address(i), 0, {counter_name(i), " low reset value"});
+      apb_expect(counter_address(i) + 4, 0, {counter_name(i), " high reset value"});
+    end
+
+    // Undefined addresses and read-only registers
+    foreach (undefined[i]) begin
+      apb_expect_error(0, undefined[i]);
+      apb_expect_error(1, undefined[i]);
+    end
+    apb_expect_error(1, 12'h000);
+    apb_expect(12'h000, 32'h4843_4250, "ID after a write");
+    apb_expect(12'h008, 32'h0000_0012, "AGE_PERIOD after erroneous writes");
+
+    // Byte strobes and unused bits
+    apb_write(12'h008, 32'h0000_0007, 4'h0);
+    apb_expect(12'h008, 32'h0000_0012, "AGE_PERIOD after a write without strobes");
+    apb_write(12'h008, 32'hFFFF_FF07, 4'hE);
+    apb_expect(12'h008, 32'h0000_0012, "AGE_PERIOD after a write to unused bytes");
+    apb_write(12'h008, 32'hFFFF_FFFF, 4'h1);
+    apb_expect(12'h008, 32'h0000_001F, "AGE_PERIOD unused bits");
+    apb_write(12'h008, 32'h0000_0012);
+    apb_write(12'h004, 32'h0000_0000, 4'h0);
+    apb_expect(12'h004, 32'h0000_000F, "CTRL after a write without strobes");
+    apb_write(12'h120, 32'hA5A5_A5A5, 4'h5);
+    apb_expect(12'h120, 32'h00A5_00A5, "RETIRED_T1 low after strobes 0101");
+    apb_write(12'h124, 32'h1234_5678, 4'h8);
+    apb_read(12'h100, value);
+    apb_expect(12'h124, 32'h1200_0000, "RETIRED_T1 high after strobe 1000");
+    apb_write(12'h120, 0);
+    apb_write(12'h124, 0);
+
+    // Latched high word: a write between the two reads must not show
+    apb_write(12'h12C, 32'h0000_0033);
+    apb_read(12'h128, value);
+    apb_write(12'h12C, 32'h0000_0055);
+    apb_expect(12'h12C, 32'h0000_0033, "COND_T1 high word latched by the low read");
+    apb_read(12'h148, value);
+    apb_expect(12'h12C, 32'h0000_0055, "COND_T1 live high word after another low read");
+    apb_write(12'h12C, 0);
+
+    // W1C on STATUS after a stale retire of an inactive thread
+    retire_error_tid = 3;
+    retire_error_cycle = cycle + 3;
+    wait_cycles(40);
+    apb_read(12'h00C, value);
+    if (!value[1]) fail("STATUS.ERR_HANDLE not set by a stale retire");
+    apb_write(12'h00C, 32'h0000_0006, 4'h0);
+    apb_read(12'h00C, value);
+    if (!value[1]) fail("STATUS.ERR_HANDLE cleared by a write without strobes");
+    apb_write(12'h00C, 32'h0000_0000);
+    apb_read(12'h00C, value);
+    if (!value[1]) fail("STATUS.ERR_HANDLE cleared by writing zero");
+    apb_write(12'h00C, 32'h0000_0002);
+    apb_read(12'h00C, value);
+    if (value[1]) fail("STATUS.ERR_HANDLE not cleared by W1C");
+    apb_expect(12'h190, 32'h0000_0001, "PROTO_ERR after one stale retire");
+
+    // A write to the high word in the cycle of an increment: only one offset may lose it
+    lost = 0;
+    lost_at = -1;
+    for (int delay = 0; delay < 16; delay++) begin
+      apb_read(12'h190, low_before);
+      retire_error_cycle = cycle + 4;
+      while (cycle < retire_error_cycle + delay - 2) @(sample_ev);
+      apb_write(12'h194, 32'h0000_0000);
+      wait_cycles(30);
+      apb_read(12'h190, low_after);
+      if (low_after == low_before) begin
+        lost++;
+        lost_at = delay;
+      end else if (low_after != low_before + 1) begin
+        fail($sformatf("PROTO_ERR low went from %0d to %0d", low_before, low_after));
+      end
+    end
+    $display("counter write met its increment at offset %0d (%0d lost)", lost_at, lost);
+    if (lost != 1) fail($sformatf("expected exactly one lost increment over 16 offsets, saw %0d", lost));
+    counter_adjust[14] = -1;
+
+    // Counters move with traffic and the pair reads stay ordered
+    apb_write(12'h100, 32'hFFFF_FF80);
+    counter_adjust[0] = longint'(32'hFFFF_FF80);
+    traffic_on = 1;
+    apb_read64(12'h100, wide);
+    repeat (60) begin
+      longint unsigned next;
+      apb_read64(12'h100, next);
+      if (next < wide || next - wide > 64'h1000)
+        fail($sformatf("RETIRED_T0 pair read went from %h to %h", wide, next));
+      wide = next;
+    end
+    if (wide < 64'h1_0000_0000) $display("note: RETIRED_T0 did not cross 2^32 during the pair reads");
+  endtask
+
+  task automatic run_reset_checks();
+    bit [31:0] value;
+    bit error;
+    longint reset_cycle;
+    longint done_cycle;
+    wait_ready();
+    traffic_on = 1;
+    reset_cycle = cycle + rng.between(1500, 3000);
+    while (cycle < reset_cycle && !backend.all_finished()) @(sample_ev);
+    if (backend.all_finished()) fail("traffic ended before the reset point");
+    $display("reset asserted at cycle %0d", cycle);
+
+    drive_junk = 1;
+    retire_error_first_ready = 1;
+    retire_error_tid = 1;
+    fork
+      apply_reset(rng.between(2, 6));
+      begin
+        // The access waits in its access phase until bpu_ready rises
+        @(sample_ev);
+        while (rst_n) @(sample_ev);
+        while (!rst_n) @(sample_ev);
+        apb_transfer(0, 12'h000, 0, 0, value, error);
+        done_cycle = cycle;
+      end
+    join
+    wait_ready();
+    drive_junk = 0;
+    while (done_cycle == 0) @(sample_ev);
+    if (done_cycle != first_ready_cycle)
+      fail($sformatf("APB read completed in cycle %0d, bpu_ready rose in cycle %0d", done_cycle,
+                     first_ready_cycle));
+    if (error || value != 32'h4843_4250) fail($sformatf("ID read after reset gives %h (error %0d)", value, error));
+  endtask
+
+  task automatic toggle_pred_en();
+    while (!toggle_stop) begin
+      wait_cycles(apb_rng.between(200, 800));
+      apb_write(12'h004, 32'h0000_000E);
+      wait_cycles(apb_rng.between(100, 500));
+      apb_write(12'h004, 32'h0000_000F);
+    end
+    toggle_done = 1;
+  endtask
+
+  function automatic void require(string plusarg, longint seen, string what);
+    int needed = plusarg_int(plusarg, -1);
+    $display("%s: %0d", what, seen);
+    if (needed >= 0 && seen < needed) fail($sformatf("%s: %0d, at least %0d required", what, seen, needed));
+  endfunction
+
+  task automatic report();
+    real fraction;
+    longint unsigned finished_instructions = 0;
+    foreach (backend.threads[t]) begin
+      if (!backend.threads[t].enabled) continue;
+      $display("thread %0d %s: %0d blocks, %0d instructions retired%s", t,
+               backend.threads[t].workload.name, backend.threads[t].retired_blocks,
+               backend.threads[t].retired_instructions, backend.threads[t].idle ? " (idle)" : "");
+    end
+    $display("grants %0d, transfers %0d, dropped with a flush %0d, resolves %0d (%0d wrong path)",
+             grants, transfers, transfers_dropped, backend.resolves_sent, backend.wrong_resolves);
+    $display("flushes: mispredict %0d, replay %0d, restart %0d, not a branch %0d",
+             backend.flushes_by_kind[0], backend.flushes_by_kind[1], backend.flushes_by_kind[2],
+             backend.flushes_by_kind[3]);
+    require("need_flush_grant", flush_grant_same, "flush and grant of one thread in a cycle");
+    require("need_slot1", backend.two_cond_slot1_flushes, "flushes at slot 1 of two conditional slots");
+    require("need_replay_resolved", backend.replay_before_resolved, "replays in front of a resolved branch");
+    require("need_reuse", backend.reused_unresolved, "entries reused after an unresolved slot");
+    require("need_rvc_calls", backend.compressed_calls, "compressed indirect calls executed");
+    require("need_rvc_returns", backend.compressed_returns, "compressed returns executed");
+    require("need_mispredicts", backend.flushes_by_kind[0], "mispredict flushes");
+    require("need_not_branch", backend.not_branch_flushes, "not-a-branch flushes");
+    require("need_occupancy", occupancy_max, "largest FTQ occupancy");
+    require("need_errors", proto_errors_sent, "erroneous transactions sent");
+
+    if ($test$plusargs("measure_bubbles")) begin
+      fraction = taken_blocks == 0 ? 0.0 : real'(taken_next_cycle) / real'(taken_blocks);
+      $display("taken BTB hits %0d, successor granted in the next cycle %0d, fraction %0.4f",
+               taken_blocks, taken_next_cycle, fraction);
+      if (taken_blocks < 100) fail("fewer than 100 taken blocks");
+      if (taken_next_cycle != taken_blocks) fail("a block after a taken BTB hit waited a cycle");
+    end
+
+    if (throughput_start >= 0) begin
+      fraction = real'(throughput_allocs) / real'(throughput_cycles);
+      $display("target1 blocks_per_cycle=%0.4f", fraction);
+      if (cycle < throughput_start + throughput_cycles) fail("run ended inside the measurement window");
+      if (throughput_flushes != 0) fail($sformatf("%0d flushes inside the measurement window", throughput_flushes));
+      if (fraction < 0.95) fail("below 0.95 blocks per cycle");
+    end
+  endtask
+
+  // Test sequence
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "traces";
+    seed = plusarg_int("seed", 1);
+    verbose = $test$plusargs("verbose");
+    max_cycles = plusarg_int("max_cycles", 400000);
+    stall_limit = plusarg_int("stall_limit", 20000);
+    rng = new(longint'(seed));
+    apb_rng = new(longint'(seed) * 7 + 3);
+    knobs = new();
+    read_knobs();
+    backend = new(rng, knobs);
+    load_programs();
+    reset_bench_state();
+    check_model(hcm_reset(seed), "reset");
+    $display("test %s seed %0d", test_name, seed);
+
+    // Flops start from random values and a reset net that powers up low gives no edge, so
+    // assertions stay off until two clock edges have passed under reset.
+    $assertoff;
+    #0.1ns;
+    rst_n = 0;
+    repeat (2) @(posedge clk);
+    #0.1ns;
+    $asserton;
+    repeat (2) @(sample_ev);
+    #0.1ns;
+    rst_n = 1;
+
+    case (test_name)
+      "apb": run_apb_checks();
+      "reset": run_reset_checks();
+      "pred_en": begin
+        traffic_on = 1;
+        fork
+          toggle_pred_en();
+        join_none
+      end
+      "throughput": begin
+        traffic_on = 1;
+        wait_ready();
+        throughput_cycles = plusarg_int("window", 2500);
+        throughput_start = cycle + plusarg_int("warmup", 1500);
+      end
+      default: traffic_on = 1;
+    endcase
+
+    wait_for_traffic_end();
+    traffic_on = 0;
+    if (test_name == "pred_en") begin
+      toggle_stop = 1;
+      while (!toggle_done) @(sample_ev);
+    end
+    wait_cycles(64);
+    check_registers();
+    report();
+    $display("PASS %s seed %0d cycles %0d", test_name, seed, cycle);
+    $finish;
+  end
+
+endmodule
