@@ -1,52 +1,272 @@
-// Retire-time training, write buffer and initialization sweep
+// Retire-time training of the BTB and the bimodal base. A retired block
+// becomes a packet of at most one masked write per table in u2, starting
+// from the newest of the last eight accepted writes to its rows, and enters
+// a four-packet write buffer in u3 unless the buffer is full. After reset
+// the initialization sweep owns both write ports for 1,024 cycles.
 module hc_upd (
-    input  wire          clk,
-    input  wire          rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // retired block from the FTQ, in u2
-    input  wire          train_valid_u2,
-    input  wire [1:0]    train_tid_u2,
-    input  wire [4:0]    train_count_u2,
-    input  wire [138:0]  train_snap_u2,
-    input  wire [1:0]    train_resolved_u2,
-    input  wire [1:0]    train_taken_u2,
-    input  wire          train_cut_valid_u2,
-    input  wire [3:0]    train_cut_offset_u2,
-    input  wire          train_cut_incl_u2,
-    input  wire          train_rec_valid_u2,
-    input  wire [57:0]   train_rec_u2,
+    input wire         train_valid_u2,
+    input wire [  1:0] train_tid_u2,
+    input wire [  4:0] train_count_u2,
+    input wire [138:0] train_snap_u2,
+    input wire [  1:0] train_resolved_u2,
+    input wire [  1:0] train_taken_u2,
+    input wire         train_cut_valid_u2,
+    input wire [  3:0] train_cut_offset_u2,
+    input wire         train_cut_incl_u2,
+    input wire         train_rec_valid_u2,
+    input wire [ 57:0] train_rec_u2,
 
     // rows read by the prediction in s0 this cycle
-    input  wire          btb_rd_en_s0,
-    input  wire [9:0]    btb_rd_row_s0,
-    input  wire          bim_rd_en_s0,
-    input  wire [8:0]    bim_rd_row_s0,
+    input wire       btb_rd_en_s0,
+    input wire [9:0] btb_rd_row_s0,
+    input wire       bim_rd_en_s0,
+    input wire [8:0] bim_rd_row_s0,
 
     // table write ports
-    output wire [3:0]    btb_wr_en,
-    output wire [9:0]    btb_wr_row,
-    output wire [76:0]   btb_wr_data,
-    output wire [76:0]   btb_wr_mask,
-    output wire          bim_wr_en,
-    output wire [8:0]    bim_wr_row,
-    output wire [63:0]   bim_wr_data,
-    output wire [63:0]   bim_wr_mask,
+    output wire [ 3:0] btb_wr_en,
+    output wire [ 9:0] btb_wr_row,
+    output wire [76:0] btb_wr_data,
+    output wire [76:0] btb_wr_mask,
+    output wire        bim_wr_en,
+    output wire [ 8:0] bim_wr_row,
+    output wire [63:0] bim_wr_data,
+    output wire [63:0] bim_wr_mask,
 
     // initialization sweep
-    output wire          sweep_busy,
+    output wire sweep_busy,
 
     // statistics, in u2
-    output wire          stat_valid,
-    output wire [1:0]    stat_tid,
-    output wire [4:0]    stat_instr,
-    output wire [1:0]    stat_cond,
-    output wire          stat_misp,
+    output wire       stat_valid,
+    output wire [1:0] stat_tid,
+    output wire [4:0] stat_instr,
+    output wire [1:0] stat_cond,
+    output wire       stat_misp,
 
     // write buffer events, in u3
-    output wire          pkt_enqueue,
-    output wire          pkt_drop
+    output wire pkt_enqueue,
+    output wire pkt_drop
 );
 
-`include "hc_params.vh"
+  // The shared include defines every field of the block, most unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hc_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // u2 packet
+  wire [              HC_BTB_SET_W-1:0] btb_set_u2;
+  wire [              HC_BIM_IDX_W-1:0] bim_idx_u2;
+  wire [               HC_BTB_WAYS-1:0] recent_btb_hit_u2;
+  wire [HC_BTB_WAYS*HC_BTB_ENTRY_W-1:0] recent_btb_entry_u2;
+  wire                                  recent_bim_hit_u2;
+  wire [            HC_BIM_ENTRY_W-1:0] recent_bim_entry_u2;
+
+  reg  [                          15:0] lfsr;
+  wire                                  btb_valid_u2;
+  wire [                           1:0] btb_way_u2;
+  wire [            HC_BTB_ENTRY_W-1:0] btb_entry_u2;
+  wire [            HC_BTB_ENTRY_W-1:0] btb_mask_u2;
+  wire                                  btb_alloc_u2;
+  wire                                  bim_valid_u2;
+  wire [            HC_BIM_ENTRY_W-1:0] bim_entry_u2;
+  wire [                  HC_SLOTS-1:0] bim_changed_u2;
+  wire [                           1:0] stat_cond_u2;
+  wire                                  stat_misp_u2;
+
+  hc_upd_pkt u_pkt (
+      .train_valid_u2     (train_valid_u2),
+      .train_tid_u2       (train_tid_u2),
+      .train_snap_u2      (train_snap_u2),
+      .train_resolved_u2  (train_resolved_u2),
+      .train_taken_u2     (train_taken_u2),
+      .train_cut_valid_u2 (train_cut_valid_u2),
+      .train_cut_offset_u2(train_cut_offset_u2),
+      .train_cut_incl_u2  (train_cut_incl_u2),
+      .train_rec_valid_u2 (train_rec_valid_u2),
+      .train_rec_u2       (train_rec_u2),
+      .lfsr_way_u2        (lfsr[1:0]),
+      .btb_set_u2         (btb_set_u2),
+      .bim_idx_u2         (bim_idx_u2),
+      .recent_btb_hit_u2  (recent_btb_hit_u2),
+      .recent_btb_entry_u2(recent_btb_entry_u2),
+      .recent_bim_hit_u2  (recent_bim_hit_u2),
+      .recent_bim_entry_u2(recent_bim_entry_u2),
+      .btb_valid_u2       (btb_valid_u2),
+      .btb_way_u2         (btb_way_u2),
+      .btb_entry_u2       (btb_entry_u2),
+      .btb_mask_u2        (btb_mask_u2),
+      .btb_alloc_u2       (btb_alloc_u2),
+      .bim_valid_u2       (bim_valid_u2),
+      .bim_entry_u2       (bim_entry_u2),
+      .bim_changed_u2     (bim_changed_u2),
+      .stat_cond_u2       (stat_cond_u2),
+      .stat_misp_u2       (stat_misp_u2)
+  );
+
+  // Statistics
+  assign stat_valid = train_valid_u2;
+  assign stat_tid   = train_tid_u2;
+  assign stat_instr = train_count_u2;
+  assign stat_cond  = stat_cond_u2;
+  assign stat_misp  = stat_misp_u2;
+
+  // u3 packet
+  reg                      btb_valid_u3;
+  reg                      bim_valid_u3;
+  reg [  HC_BTB_SET_W-1:0] btb_set_u3;
+  reg [               1:0] btb_way_u3;
+  reg [HC_BTB_ENTRY_W-1:0] btb_entry_u3;
+  reg [HC_BTB_ENTRY_W-1:0] btb_mask_u3;
+  reg [  HC_BIM_IDX_W-1:0] bim_idx_u3;
+  reg [HC_BIM_ENTRY_W-1:0] bim_entry_u3;
+  reg [      HC_SLOTS-1:0] bim_changed_u3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      btb_valid_u3 <= 1'b0;
+      bim_valid_u3 <= 1'b0;
+    end else begin
+      btb_valid_u3 <= btb_valid_u2;
+      bim_valid_u3 <= bim_valid_u2;
+    end
+  end
+
+  always @(posedge clk) begin
+    btb_set_u3     <= btb_set_u2;
+    btb_way_u3     <= btb_way_u2;
+    btb_entry_u3   <= btb_entry_u2;
+    btb_mask_u3    <= btb_mask_u2;
+    bim_idx_u3     <= bim_idx_u2;
+    bim_entry_u3   <= bim_entry_u2;
+    bim_changed_u3 <= bim_changed_u2;
+  end
+
+  // Enqueue or drop
+  wire [2:0] wbuf_count;
+  wire       wbuf_full = wbuf_count == HC_WBUF_PACKETS[2:0];
+  wire       packet_u3 = btb_valid_u3 | bim_valid_u3;
+
+  assign pkt_enqueue = packet_u3 & ~wbuf_full;
+  assign pkt_drop    = packet_u3 & wbuf_full;
+
+  // Recent rows
+  hc_upd_recent #(
+      .KEY_W  (HC_BTB_SET_W + 2),
+      .DATA_W (HC_BTB_ENTRY_W),
+      .LOOKUPS(HC_BTB_WAYS)
+  ) u_btb_recent (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_valid (pkt_enqueue & btb_valid_u3),
+      .push_key   ({btb_set_u3, btb_way_u3}),
+      .push_data  (btb_entry_u3),
+      .lookup_key ({btb_set_u2, 2'd3, btb_set_u2, 2'd2, btb_set_u2, 2'd1, btb_set_u2, 2'd0}),
+      .lookup_hit (recent_btb_hit_u2),
+      .lookup_data(recent_btb_entry_u2)
+  );
+
+  hc_upd_recent #(
+      .KEY_W  (HC_BIM_IDX_W),
+      .DATA_W (HC_BIM_ENTRY_W),
+      .LOOKUPS(1)
+  ) u_bim_recent (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_valid (pkt_enqueue & bim_valid_u3),
+      .push_key   (bim_idx_u3),
+      .push_data  (bim_entry_u3),
+      .lookup_key (bim_idx_u2),
+      .lookup_hit (recent_bim_hit_u2),
+      .lookup_data(recent_bim_entry_u2)
+  );
+
+  // Allocation LFSR
+  // It steps for every allocation computed in u2, so a packet dropped later
+  // in u3 has still moved it.
+  wire [15:0] lfsr_step = {1'b0, lfsr[15:1]} ^ (lfsr[0] ? HC_LFSR_TAPS : 16'h0000);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lfsr <= HC_LFSR_SEED;
+    end else if (btb_alloc_u2) begin
+      lfsr <= lfsr_step;
+    end
+  end
+
+  // Initialization sweep
+  reg                    sweep_active;
+  reg [HC_BTB_SET_W-1:0] sweep_row;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_active <= 1'b1;
+      sweep_row    <= {HC_BTB_SET_W{1'b0}};
+    end else if (sweep_active) begin
+      sweep_row <= sweep_row + 1'b1;
+      if (sweep_row == HC_SWEEP_ROWS[HC_BTB_SET_W-1:0] - 1'b1) begin
+        sweep_active <= 1'b0;
+      end
+    end
+  end
+
+  assign sweep_busy = sweep_active;
+
+  // The sweep flops reset to busy so that STATUS shows the sweep from reset,
+  // but the RAMs must see no write until the internal reset is released.
+  wire                      sweep_write = sweep_active & rst_n;
+
+  // Write buffer
+  wire [   HC_BTB_WAYS-1:0] wbuf_btb_wr_en;
+  wire [  HC_BTB_SET_W-1:0] wbuf_btb_wr_row;
+  wire [HC_BTB_ENTRY_W-1:0] wbuf_btb_wr_data;
+  wire [HC_BTB_ENTRY_W-1:0] wbuf_btb_wr_mask;
+  wire                      wbuf_bim_wr_en;
+  wire [  HC_BIM_ROW_W-1:0] wbuf_bim_wr_row;
+  wire [ HC_BIM_DATA_W-1:0] wbuf_bim_wr_data;
+  wire [ HC_BIM_DATA_W-1:0] wbuf_bim_wr_mask;
+
+  hc_upd_wbuf u_wbuf (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .issue_enable   (~sweep_active),
+      .enq_valid      (pkt_enqueue),
+      .enq_btb_valid  (btb_valid_u3),
+      .enq_btb_way    (btb_way_u3),
+      .enq_btb_row    (btb_set_u3),
+      .enq_btb_data   (btb_entry_u3),
+      .enq_btb_mask   (btb_mask_u3),
+      .enq_bim_valid  (bim_valid_u3),
+      .enq_bim_idx    (bim_idx_u3),
+      .enq_bim_entry  (bim_entry_u3),
+      .enq_bim_changed(bim_changed_u3),
+      .btb_rd_en_s0   (btb_rd_en_s0),
+      .btb_rd_row_s0  (btb_rd_row_s0),
+      .bim_rd_en_s0   (bim_rd_en_s0),
+      .bim_rd_row_s0  (bim_rd_row_s0),
+      .count          (wbuf_count),
+      .btb_wr_en      (wbuf_btb_wr_en),
+      .btb_wr_row     (wbuf_btb_wr_row),
+      .btb_wr_data    (wbuf_btb_wr_data),
+      .btb_wr_mask    (wbuf_btb_wr_mask),
+      .bim_wr_en      (wbuf_bim_wr_en),
+      .bim_wr_row     (wbuf_bim_wr_row),
+      .bim_wr_data    (wbuf_bim_wr_data),
+      .bim_wr_mask    (wbuf_bim_wr_mask)
+  );
+
+  // Table write ports
+  wire sweep_bim = sweep_write & (sweep_row < HC_BIM_ROWS[HC_BTB_SET_W-1:0]);
+
+  assign btb_wr_en   = sweep_active ? {HC_BTB_WAYS{sweep_write}} : wbuf_btb_wr_en;
+  assign btb_wr_row  = sweep_active ? sweep_row : wbuf_btb_wr_row;
+  assign btb_wr_data = sweep_active ? {HC_BTB_ENTRY_W{1'b0}} : wbuf_btb_wr_data;
+  assign btb_wr_mask = sweep_active ? {HC_BTB_ENTRY_W{1'b1}} : wbuf_btb_wr_mask;
+  assign bim_wr_en   = sweep_active ? sweep_bim : wbuf_bim_wr_en;
+  assign bim_wr_row  = sweep_active ? sweep_row[HC_BIM_ROW_W-1:0] : wbuf_bim_wr_row;
+  assign bim_wr_data = sweep_active ? {(HC_BIM_DATA_W / 2) {HC_CTR2_INIT}} : wbuf_bim_wr_data;
+  assign bim_wr_mask = sweep_active ? {HC_BIM_DATA_W{1'b1}} : wbuf_bim_wr_mask;
 
 endmodule
