@@ -31,11 +31,14 @@ ELAB_SCRIPT = read_slang -I$(INCLUDE) -f $(FILELIST) --top $(TOP); \
               check -assert; \
               select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
 
-.PHONY: help lint elab
+.PHONY: help lint elab test test-model test-units test-top traces-check ci
 
 help:
 	@echo "make lint   Verilator -Wall and slang on the default and macro builds"
 	@echo "make elab   Yosys elaboration, fails on latches, loops, undriven or multiply driven nets"
+	@echo "make test   model self-test, trace replay, unit testbenches and top-level tests"
+	@echo "make ci     lint, elab and test, as run in CI"
+	@echo "make synth  ORFS synthesis on ASAP7 and slow-corner timing, report in build/syn/report.txt"
 
 lint: $(FILELIST) $(MACRO_FILELIST)
 	$(call require,verilator)
@@ -48,3 +51,28 @@ lint: $(FILELIST) $(MACRO_FILELIST)
 elab: $(FILELIST)
 	$(call require,yosys)
 	TMPDIR=/tmp yosys -q -p '$(ELAB_SCRIPT)'
+
+# Tests
+# Every script prints its own 'N passed, N failed' line and exits non-zero on
+# any failure; test collects the totals so that one line closes the run.
+TEST_SCRIPTS = dv/model/run_selftest.sh \
+               dv/unit/ghr/run.sh \
+               dv/unit/ftq/run.sh \
+               dv/unit/upd/run.sh \
+               dv/run_tests.sh
+
+test:
+	$(call require,verilator)
+	$(call require,g++)
+	$(call require,python3)
+	@bash scripts/run_all.sh dv/scripts/build_traces.sh:--check $(TEST_SCRIPTS)
+
+ci: lint elab test
+
+# Synthesis
+# Needs FLOW_HOME pointing at the OpenROAD flow scripts, and takes minutes.
+.PHONY: synth
+synth:
+	$(call require,yosys)
+	$(call require,openroad)
+	bash syn/synth.sh

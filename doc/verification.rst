@@ -42,6 +42,7 @@ Wire                        Width  Meaning
 ``mon_pkt_enqueue``         1      A training packet entered the write buffer
 ``mon_pkt_drop``            1      A training packet was dropped
 ``mon_sweep_busy``          1      The initialization sweep is running
+``rst_sync_n``              1      Internal reset after the synchronizer
 ==========================  =====  ============================================
 
 Event order

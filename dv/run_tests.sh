@@ -61,6 +61,7 @@ tests+=(
   "protocol_errors|13|$four_c +records=1500 +errors=20 +need_errors=100"
   "apb|14|+test=apb +prog0=$cases/bringup +prog1=$cases/rvcall"
   "pred_en|15|+test=pred_en $four_a +records=2000"
+  "program_switch|17|+prog0=$traces/quicksort +switch0=$traces/crc32 +prog1=$traces/sieve +switch1=$traces/matmul +records=2000 +need_switches=2 +need_not_branch=3"
   "throughput|16|+test=throughput +prog0=$cases/stream +prog1=$cases/stream +prog2=$cases/stream +prog3=$cases/stream $fast +wrong_resolve=0"
 )
 

@@ -46,9 +46,10 @@ bind hc_bpu_top hc_chk_ready u_chk_ready (
     .apb_pready (apb_pready)
 );
 
+// The sweep runs from the release of the synchronized internal reset
 bind hc_bpu_top hc_chk_tables u_chk_tables (
     .clk        (clk),
-    .rst_n      (rst_n),
+    .rst_n      (rst_sync_n),
     .ports_open (bpu_ready),
     .btb_rd_en  (mon_btb_rd_en),
     .btb_rd_row (mon_btb_rd_row),

@@ -222,7 +222,7 @@ module hc_chk_fetch (
       stage_valid[0] <= mon_grant_valid;
       stage_tid[0]   <= mon_grant_tid;
       for (int s = 1; s < 3; s++) begin
-        stage_valid[s] <= stage_valid[s-1] && !(proc_flush && stage_tid[s-1] == proc_flush_tid);
+        stage_valid[s] <= stage_valid[s-1] && !(proc_flush_ok && stage_tid[s-1] == proc_flush_tid);
         stage_tid[s]   <= stage_tid[s-1];
       end
     end
@@ -256,7 +256,7 @@ module hc_chk_fetch (
 
   grant_not_in_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
-    mon_grant_valid && proc_flush |-> mon_grant_tid != proc_flush_tid)
+    mon_grant_valid && proc_flush_ok |-> mon_grant_tid != proc_flush_tid)
   else $error("%m: thread %0d granted in its flush processing cycle", mon_grant_tid);
 
   grant_not_in_sweep :

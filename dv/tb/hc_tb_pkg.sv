@@ -303,6 +303,9 @@ package hc_tb_pkg;
     bit              enabled;
     bit              idle;
     bit              restart_due;
+    longint          restart_at;
+    Workload         next_workload;
+    int              next_stop_pos;
     bit              started;
     bit              finished;
     longint unsigned exp_pc;
@@ -386,6 +389,7 @@ package hc_tb_pkg;
     longint     compressed_calls;
     longint     compressed_returns;
     longint     not_branch_flushes;
+    longint     program_switches;
     longint     last_flush_cycle = -1;
     bit         unresolved_handle[64];
     longint     reused_unresolved;
@@ -663,7 +667,7 @@ package hc_tb_pkg;
 
       flush.valid = 0;
       foreach (threads[t]) begin
-        if (threads[t].restart_due) begin
+        if (threads[t].restart_due && now >= threads[t].restart_at) begin
           thread = threads[t];
           flush = '{1, t, KindRestart, rng.below(64), rng.below(16), rng.below(8),
                     rng.below(2), rng.below(2), thread.workload.start_pc, 0};
@@ -752,7 +756,17 @@ package hc_tb_pkg;
         thread.retired_blocks++;
         thread.retired_instructions += port.count;
         thread.last_progress = now;
-        if (block.has_stop) thread.finished = 1;
+        if (block.has_stop && thread.next_workload != null) begin
+          // Program switch: the restart must come after this retire, never with it
+          thread.workload = thread.next_workload;
+          thread.stop_pos = thread.next_stop_pos;
+          thread.next_workload = null;
+          thread.restart_due = 1;
+          thread.restart_at = now + 1 + rng.below(4);
+          program_switches++;
+        end else if (block.has_stop) begin
+          thread.finished = 1;
+        end
         return port;
       end
       return port;

@@ -236,6 +236,14 @@ module tb_top;
       backend.threads[t].enabled = 1;
       backend.threads[t].stop_pos = (records != 0 && workload.trace.size() > records) ?
           records : workload.trace.size();
+      if ($value$plusargs($sformatf("switch%0d=%%s", t), path)) begin
+        workload = new(path);
+        message = workload.load(path, records);
+        if (message != "") fail(message);
+        backend.threads[t].next_workload = workload;
+        backend.threads[t].next_stop_pos = (records != 0 && workload.trace.size() > records) ?
+            records : workload.trace.size();
+      end
     end
     if (plusarg_int("idle", -1) >= 0) backend.threads[plusarg_int("idle", -1)].idle = 1;
   endfunction
@@ -862,6 +870,7 @@ module tb_top;
     require("need_rvc_returns", backend.compressed_returns, "compressed returns executed");
     require("need_mispredicts", backend.flushes_by_kind[0], "mispredict flushes");
     require("need_not_branch", backend.not_branch_flushes, "not-a-branch flushes");
+    require("need_switches", backend.program_switches, "program switches");
     require("need_occupancy", occupancy_max, "largest FTQ occupancy");
     require("need_errors", proto_errors_sent, "erroneous transactions sent");
 
