@@ -1,0 +1,113 @@
+#!/usr/bin/env python3
+"""Check build/syn/report.txt and print its figures."""
+
+import re
+import sys
+
+NUMBER = r"(-?\d+(?:\.\d+)?)"
+
+SUMMARY_KEYS = {
+    "cells": ["standard_cells", "macros", "instances"],
+    "area": ["standard_cell_um2", "macro_um2", "total_um2"],
+    "setup": ["worst_slack_ps", "total_negative_slack_ps"],
+}
+
+PATH_GROUPS = ["s1_s0_loop", "s1_s0_write_enable", "ftq_flush_free", "upd_u2", "regs"]
+
+
+def split_sections(text):
+    sections = {}
+    name = None
+    for line in text.splitlines():
+        header = re.match(r"^\[(\S+)\]\s*$", line)
+        if header:
+            name = header.group(1)
+            if name in sections:
+                raise ValueError(f"section [{name}] appears twice")
+            sections[name] = []
+        elif name is not None:
+            sections[name].append(line)
+    return sections
+
+
+def parse_values(name, lines):
+    values = {}
+    for line in lines:
+        if not line.strip():
+            continue
+        match = re.match(r"^(\S+)\s+" + NUMBER + r"\s*$", line)
+        if not match:
+            raise ValueError(f"[{name}] cannot parse line '{line}'")
+        values[match.group(1)] = float(match.group(2))
+    return values
+
+
+def parse_path(name, lines):
+    text = "\n".join(lines)
+    if "No paths found" in text:
+        raise ValueError(f"[path.{name}] has no path, so its patterns match nothing")
+    start = re.search(r"^Startpoint:\s+(\S+)", text, re.MULTILINE)
+    end = re.search(r"^Endpoint:\s+(\S+)", text, re.MULTILINE)
+    slack = re.search(r"^\s*" + NUMBER + r"\s+slack \((MET|VIOLATED)\)", text, re.MULTILINE)
+    if not (start and end and slack):
+        raise ValueError(f"[path.{name}] has no startpoint, endpoint or slack")
+    value = float(slack.group(1))
+    if (value < 0) != (slack.group(2) == "VIOLATED"):
+        raise ValueError(f"[path.{name}] slack sign disagrees with its verdict")
+    return start.group(1), end.group(1), value
+
+
+def check(path):
+    with open(path, encoding="utf-8") as report:
+        sections = split_sections(report.read())
+
+    summary = {}
+    for name, keys in SUMMARY_KEYS.items():
+        if name not in sections:
+            raise ValueError(f"section [{name}] is missing")
+        values = parse_values(name, sections[name])
+        for key in keys:
+            if key not in values:
+                raise ValueError(f"[{name}] has no {key}")
+        summary[name] = values
+
+    if "macros" not in sections:
+        raise ValueError("section [macros] is missing")
+    macros = parse_values("macros", sections["macros"])
+    if sum(macros.values()) != summary["cells"]["macros"]:
+        raise ValueError("[macros] does not add up to the macro count in [cells]")
+    if summary["cells"]["standard_cells"] <= 0 or summary["area"]["total_um2"] <= 0:
+        raise ValueError("the netlist is empty")
+
+    paths = {}
+    for group in PATH_GROUPS:
+        name = f"path.{group}"
+        if name not in sections:
+            raise ValueError(f"section [{name}] is missing")
+        paths[group] = parse_path(group, sections[name])
+
+    return summary, macros, paths
+
+
+def main():
+    path = sys.argv[1] if len(sys.argv) > 1 else "build/syn/report.txt"
+    try:
+        summary, macros, paths = check(path)
+    except (OSError, ValueError) as error:
+        print(f"check_report: {path}: {error}", file=sys.stderr)
+        return 1
+
+    cells = summary["cells"]
+    setup = summary["setup"]
+    print(f"{int(cells['standard_cells'])} standard cells, {int(cells['macros'])} macros "
+          f"({', '.join(f'{int(count)} {name}' for name, count in macros.items())}), "
+          f"{summary['area']['total_um2']:.0f} um2")
+    print(f"WNS {setup['worst_slack_ps']:.1f} ps, TNS {setup['total_negative_slack_ps']:.1f} ps")
+    for group, (start, end, slack) in paths.items():
+        verdict = "met" if slack >= 0 else "VIOLATED"
+        print(f"{group:20s} {slack:9.1f} ps {verdict:8s} {start} -> {end}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
