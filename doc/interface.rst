@@ -215,10 +215,12 @@ Counter                              Changes in
 ``DROPPED``                          ``c+3``
 ===================================  ==========
 
-``CTRL.PRED_EN`` applies to every block granted in or after the cycle of
-the write's access phase. With it clear every BTB lookup is a miss, so
-every block runs to the end of its window, pushes no history and is not
-taken. Training continues.
+``CTRL.PRED_EN`` and ``CTRL.RAS_EN`` apply to every block granted in or
+after the cycle of the write's access phase. With ``PRED_EN`` clear every
+BTB lookup is a miss, so every block runs to the end of its window,
+pushes no history and is not taken. With ``RAS_EN`` clear a return is
+predicted with the target held in its BTB slot, and the return stacks
+keep their pushes and pops. Training continues in both cases.
 
 Where requests meet
 -------------------

@@ -17,12 +17,11 @@ specification (``interface.rst``). Numbers and field layouts are in
 ``rtl/include/hc_params.vh``.
 
 This release contains the arbiter, the BTB, the bimodal base, the
-per-thread history buffer, the FTQ, training and the register block. The
-seven tagged tables, the folded histories, the TAGE override and the
-return stacks are described in the plan but not built. Until they are,
-the final prediction equals the fast prediction, the ``TAGE_EN``,
-``RAS_EN`` and ``AGE_EN`` control bits have no effect, and a return is
-predicted with the target held in its BTB slot.
+per-thread history buffer, the return stacks, the FTQ, training and the
+register block. The seven tagged tables, the folded histories and the
+TAGE override are described in the plan but not built. Until they are,
+the final prediction equals the fast prediction and the ``TAGE_EN`` and
+``AGE_EN`` control bits have no effect.
 
 Terms
 -----
@@ -148,7 +147,8 @@ counter of that slot (counter 0 is entry bits 1:0 and belongs to slot
 The first slot in offset order that is taken ends the block. Then
 
 * the end offset is that slot's offset, the block is taken and the next
-  PC is the slot's target,
+  PC is the slot's target (for a return with ``CTRL.RAS_EN`` set, the top
+  of the thread's return stack, see Return stacks),
 * otherwise the end offset is 15, the block is not taken and the next
   PC is the start of the next window, ``{pc[47:5] + 1, 5'b0}``.
 
@@ -183,6 +183,42 @@ history shifts in two bits of the taken branch's address
 The checkpoint of a block holds ``head`` and ``path`` as they were
 before the block's own bits.
 
+Return stacks
+~~~~~~~~~~~~~
+
+Each thread has a 16-entry circular return stack of return addresses
+(``pc[47:1]``) and a 4-bit pointer ``ras_ptr`` to the top entry. The top
+value is ``ras[ras_ptr]``. Reset and a restart flush clear the pointer
+and every entry of the thread to zero.
+
+In s1 a block whose first taken slot is a call or an indirect call
+pushes its return address: ``ras_ptr`` increments (modulo 16) and the
+new top becomes ``bpc + 2`` for a compressed slot or ``bpc + 4``
+otherwise, with ``bpc`` the slot's address. A block whose first taken
+slot is a return pops: ``ras_ptr`` decrements (modulo 16). When
+``CTRL.RAS_EN`` is set the return's predicted target is the top value
+before the pop, otherwise it is the slot's BTB target. The stack is
+updated in both cases. A block performs at most one stack operation,
+because calls and returns are always taken and end the block. With
+``CTRL.PRED_EN`` clear no slot is used, so no block touches the stack.
+
+There is no full or empty state. A push on a full stack overwrites the
+oldest entry, and a pop below the oldest entry wraps and predicts
+whatever that entry holds. Returns deeper than 16 therefore mispredict
+and are repaired by their flush.
+
+The checkpoint of a block holds ``ras_ptr`` and the top value before the
+block's own operation. A flush of block ``B`` at offset ``o`` restores
+``ras_ptr`` and writes the checkpointed top value back into
+``ras[ras_ptr]``. A mispredict flush that is taken and of type call or
+indirect call then pushes the return address
+``{start_pc[47:5], o, 1'b0} + (fl_rvc ? 2 : 4)``, and one of type return
+pops. Replay and not-a-branch flushes do nothing more. Slots before
+``o`` are not-taken conditionals and do not touch the stack.
+
+``CTRL.RAS_EN`` is sampled in s1 like ``PRED_EN`` and applies to every
+block granted in or after the cycle of the write's access phase.
+
 Kills
 ~~~~~
 
@@ -191,9 +227,9 @@ A flush without protocol error presented in cycle ``c`` is processed in
 are killed: they never reach the FTQ and return their credit. Blocks
 granted earlier are in the FTQ by then and are discarded there. The
 thread is not granted in ``c+1`` and may be granted again from ``c+2``,
-with its repaired history and the redirect PC. The history push of the
-killed s1 block in ``c+1`` does not happen, because the repair wins over
-it. A flush with a protocol error kills nothing.
+with its repaired history and the redirect PC. The history push and the
+return-stack operation of the killed s1 block in ``c+1`` do not happen,
+because the repair wins over them. A flush with a protocol error kills nothing.
 
 Fetch-target queue
 ------------------
@@ -315,6 +351,7 @@ A flush of block ``B`` at offset ``o`` rebuilds the thread's history from
    offset.
 #. For a mispredict flush that is taken, ``path`` shifts in the branch
    address bits as in s1, with ``bpc = {start_pc[47:5], o, 1'b0}``.
+#. The return stack is repaired as described in Return stacks.
 #. The thread's next PC becomes the flush's redirect PC.
 
 Bits of the history buffer beyond the restored ``head`` keep their old
@@ -385,8 +422,8 @@ Mispredict record, slot at ``o`` exists in the window way's view
    compressed flag, delta and target bits are written if the target is
    storable (mask: those four fields), and the slot's valid bit is
    cleared if it is not (mask: the valid bit). Returns are retargeted
-   like any other type, because this release predicts them from the
-   BTB.
+   like any other type, so that they still predict well with
+   ``CTRL.RAS_EN`` clear.
 
 Mispredict record, taken, no slot at ``o``, window way exists, storable
    The first invalid slot of the view (slot 0, then slot 1) is written;

@@ -6,6 +6,7 @@ rtl/core/hc_btb_slots.v
 rtl/core/hc_btb.v
 rtl/core/hc_tage.v
 rtl/core/hc_ghr.v
+rtl/core/hc_ras.v
 rtl/core/hc_ftq_first_free.v
 rtl/core/hc_ftq_fetch.v
 rtl/core/hc_ftq.v

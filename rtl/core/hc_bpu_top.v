@@ -94,6 +94,8 @@ module hc_bpu_top (
   wire [                        1:0] path_bits_s1;
   wire [           HC_GHR_PTR_W-1:0] head_s1;
   wire [              HC_PATH_W-1:0] path_s1;
+  wire [           HC_RAS_PTR_W-1:0] ras_ptr_s1;
+  wire [                       47:1] ras_top_s1;
 
   // s2 and s3
   wire                               valid_s2;
@@ -156,21 +158,22 @@ module hc_bpu_top (
 
   // Controls
   wire                               ctrl_pred_en;
+  wire                               ctrl_ras_en;
 
-  // The TAGE, RAS and aging enables and the aging period have no effect until
-  // the tagged tables and return stacks are built.
+  // The TAGE and aging enables and the aging period have no effect until the
+  // tagged tables are built.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                               ctrl_tage_en;
-  wire                               ctrl_ras_en;
   wire                               ctrl_age_en;
   wire [                        4:0] age_period;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Parts of the FTQ outputs have no reader yet. The compressed flag, the
-  // start PC and the stack fields of a repair are for the return stacks, bit 0
-  // of a PC is always zero, and the training handle is for the bound checkers.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                               repair_rvc;
+
+  // Parts of the FTQ outputs have no reader. A repair needs neither the start
+  // offset nor the slots' compressed flags from the checkpoint, bit 0 of a PC
+  // is always zero, and the training handle is for the bound checkers.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [                       47:0] repair_pc;
   wire [              HC_CKPT_W-1:0] repair_ckpt;
   wire [           HC_FTQ_IDX_W-1:0] train_handle_u2;
@@ -254,6 +257,7 @@ module hc_bpu_top (
       .clk             (clk),
       .rst_n           (rst_sync_n),
       .ctrl_pred_en    (ctrl_pred_en),
+      .ctrl_ras_en     (ctrl_ras_en),
       .grant_valid_s0  (grant_valid_s0),
       .grant_tid_s0    (grant_tid_s0),
       .grant_pc_s0     (grant_pc_s0),
@@ -264,6 +268,7 @@ module hc_bpu_top (
       .btb_wr_data     (btb_wr_data),
       .btb_wr_mask     (btb_wr_mask),
       .bim_direction_s1(bim_direction_s1),
+      .ras_top_s1      (ras_top_s1),
       .valid_s1        (valid_s1),
       .tid_s1          (tid_s1),
       .pc_s1           (pc_s1),
@@ -318,6 +323,8 @@ module hc_bpu_top (
       .bim_direction_s1(bim_direction_s1),
       .head_s1         (head_s1),
       .path_s1         (path_s1),
+      .ras_ptr_s1      (ras_ptr_s1),
+      .ras_top_s1      (ras_top_s1),
       .repair_valid    (repair_valid),
       .repair_tid      (repair_tid),
       .valid_s2        (valid_s2),
@@ -356,6 +363,31 @@ module hc_bpu_top (
       .repair_slot_offset(repair_ckpt[HC_CK_SOFF_LSB+:2*HC_OFFSET_W]),
       .repair_slot_type  (repair_ckpt[HC_CK_STYPE_LSB+:2*HC_TYPE_W]),
       .repair_slot_taken (repair_ckpt[HC_CK_STAKEN_LSB+:HC_SLOTS])
+  );
+
+  // Return stacks
+  hc_ras u_ras (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .valid_s1       (valid_s1),
+      .tid_s1         (tid_s1),
+      .pc_s1          (pc_s1[47:5]),
+      .end_offset_s1  (end_offset_s1),
+      .slot_type_s1   (slot_type_s1),
+      .slot_rvc_s1    (slot_rvc_s1),
+      .slot_taken_s1  (slot_taken_s1),
+      .ras_ptr_s1     (ras_ptr_s1),
+      .ras_top_s1     (ras_top_s1),
+      .repair_valid   (repair_valid),
+      .repair_tid     (repair_tid),
+      .repair_kind    (repair_kind),
+      .repair_offset  (repair_offset),
+      .repair_type    (repair_type),
+      .repair_rvc     (repair_rvc),
+      .repair_taken   (repair_taken),
+      .repair_start_pc(repair_ckpt[HC_CK_START_LSB+4+:HC_VADDR_W-HC_WINDOW_LSB]),
+      .repair_ras_ptr (repair_ckpt[HC_CK_RASPTR_LSB+:HC_RAS_PTR_W]),
+      .repair_ras_top (repair_ckpt[HC_CK_RASTOP_LSB+:HC_VADDR_W-1])
   );
 
   // Fetch-target queue

@@ -10,6 +10,7 @@ module hc_btb (
     input wire rst_n,
 
     input wire ctrl_pred_en,
+    input wire ctrl_ras_en,
 
     // s0 lookup
     input  wire        grant_valid_s0,
@@ -26,6 +27,9 @@ module hc_btb (
 
     // bimodal directions of the s1 block, counter bit 1 per slot
     input wire [1:0] bim_direction_s1,
+
+    // return stack top of the s1 thread
+    input wire [47:1] ras_top_s1,
 
     // s1 block
     output reg         valid_s1,
@@ -157,6 +161,8 @@ module hc_btb (
           .region_same   (pc_s1[47:21]),
           .region_next   (region_next_s1),
           .region_prev   (region_prev_s1),
+          .return_enable (ctrl_ras_en),
+          .return_target (ras_top_s1),
           .end_offset    (way_end[4*w+:4]),
           .taken         (way_taken[w]),
           .next_pc       (way_next_pc[47*w+:47]),

@@ -1,9 +1,10 @@
 // Fast prediction from the two slots of one BTB way
 //
 // We put the in-window slots of the entry in offset order, give each its
-// direction, and end the block at the first taken one. The BTB runs one copy
-// per way next to the tag compare and picks the hitting way's result last,
-// which keeps the way mux out of the slot logic on the s1 to s0 loop.
+// direction, and end the block at the first taken one. A return takes the
+// thread's stack top as its target while the stacks are enabled. The BTB runs
+// one copy per way next to the tag compare and picks the hitting way's result
+// last, which keeps the way mux out of the slot logic on the s1 to s0 loop.
 module hc_btb_slots (
     input wire [ 61:0] slots,
     input wire [  3:0] start_offset,
@@ -12,6 +13,8 @@ module hc_btb_slots (
     input wire [47:21] region_same,
     input wire [47:21] region_next,
     input wire [47:21] region_prev,
+    input wire         return_enable,
+    input wire [ 47:1] return_target,
 
     output wire [ 3:0] end_offset,
     output wire        taken,
@@ -57,13 +60,15 @@ module hc_btb_slots (
       wire [1:0] delta = slot[HC_SLOT_DELTA_LSB+:HC_SLOT_DELTA_W];
       wire [47:21] region = (delta == HC_DELTA_NEXT) ? region_next :
                             (delta == HC_DELTA_PREV) ? region_prev : region_same;
+      wire from_stack = return_enable && (slot[HC_SLOT_TYPE_LSB+:HC_TYPE_W] == HC_TYPE_RET);
 
       assign offset[i] = slot[HC_SLOT_OFF_LSB+:HC_OFFSET_W];
       assign branch_type[i] = slot[HC_SLOT_TYPE_LSB+:HC_TYPE_W];
       assign rvc[i] = slot[HC_SLOT_RVC_BIT];
       assign in_window[i] = slot[HC_SLOT_VALID_BIT] && (offset[i] >= start_offset);
       assign direction[i] = (branch_type[i] == HC_TYPE_COND) ? bim_direction[i] : 1'b1;
-      assign target[i] = {region, slot[HC_SLOT_TGT_LSB+:HC_SLOT_TGT_W]};
+      assign target[i] = from_stack ? return_target :
+                         {region, slot[HC_SLOT_TGT_LSB+:HC_SLOT_TGT_W]};
     end
   endgenerate
 

@@ -40,9 +40,11 @@ module hc_tage (
     input  wire [ 1:0] slot_phys_s1,
     output wire [ 1:0] bim_direction_s1,
 
-    // pre-block history of the s1 thread
+    // pre-block history and return stack of the s1 thread
     input wire [ 9:0] head_s1,
     input wire [15:0] path_s1,
+    input wire [ 3:0] ras_ptr_s1,
+    input wire [47:1] ras_top_s1,
 
     // kills
     input wire       repair_valid,
@@ -65,7 +67,6 @@ module hc_tage (
   `include "hc_params.vh"
 
   localparam integer PcWidth = HC_VADDR_W - 1;
-  localparam integer RasWidth = HC_CKPT_W - HC_CK_RASPTR_LSB;
 
   wire [ HC_BIM_DATA_W-1:0] bim_row_s1;
   wire [HC_BIM_ENTRY_W-1:0] bim_entry_s1;
@@ -134,9 +135,8 @@ module hc_tage (
   assign ckpt_s1[HC_CK_STYPE_LSB+:2*HC_TYPE_W] = slot_type_s1;
   assign ckpt_s1[HC_CK_SRVC_LSB+:HC_SLOTS] = slot_rvc_s1;
   assign ckpt_s1[HC_CK_STAKEN_LSB+:HC_SLOTS] = slot_taken_s1;
-
-  // Return stack fields stay zero until the stacks are built.
-  assign ckpt_s1[HC_CKPT_W-1:HC_CK_RASPTR_LSB] = {RasWidth{1'b0}};
+  assign ckpt_s1[HC_CK_RASPTR_LSB+:HC_RAS_PTR_W] = ras_ptr_s1;
+  assign ckpt_s1[HC_CK_RASTOP_LSB+:PcWidth] = ras_top_s1;
 
   assign snap_s1[HC_SN_HIT_BIT] = hit_s1;
   assign snap_s1[HC_SN_WAY_LSB+:2] = hit_way_s1;
