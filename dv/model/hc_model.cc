@@ -113,7 +113,8 @@ int Model::cycle(int64_t number) {
 }
 
 int Model::ctrl_write(unsigned ctrl) {
-  pred_enable_ = (ctrl & 1) != 0;
+  pred_enable_ = (ctrl & kCtrlPredEn) != 0;
+  ras_enable_ = (ctrl & kCtrlRasEn) != 0;
   return 0;
 }
 
@@ -141,13 +142,15 @@ int Model::grant(unsigned tid, uint64_t pc) {
     return mismatch(what + " credit", "reserved sum<=64", "sum=" + dec(total));
   }
 
-  // Prediction and speculative history
+  // Prediction, speculative history and return stack
   granted_ = true;
   grant_tid_ = tid;
   grant_pc_ = pc;
   InFlight block;
-  block.block = predict(tables_, tid, pc, pred_enable_);
+  block.block = predict(tables_, tid, pc, pred_enable_, ras_enable_ ? &thread.stack : nullptr);
   block.checkpoint = push_block(thread.history, block.block);
+  stack_before_grant_ = thread.stack;
+  stack_block(thread.stack, block.block, block.checkpoint);
   block.grant_cycle = now_;
   thread.next_pc = block.block.next_pc;
   thread.in_flight.push_back(block);
@@ -392,6 +395,7 @@ int Model::flush(const FlushEvent &event) {
     for (unsigned held : thread.ring) discard(held);
     thread.ring.clear();
     thread.history = History();
+    thread.stack = ReturnStack();
     thread.active = true;
     thread.next_pc = record.pc & kVaddrMask;
     thread.blocked_cycle = now_ + 1;
@@ -423,8 +427,13 @@ int Model::flush(const FlushEvent &event) {
   outcome.record.valid = true;
   outcome.record.pc &= kVaddrMask;
 
-  // History and PC repair
+  // The block granted this cycle is killed in s1 before its stack write lands,
+  // so the stack goes back to how it was before that grant.
+  if (granted_ && grant_tid_ == tid) thread.stack = stack_before_grant_;
+
+  // History, stack and PC repair
   repair(thread.history, entry.checkpoint, entry.block, outcome.record);
+  repair_stack(thread.stack, entry.checkpoint, entry.block, outcome.record);
   thread.next_pc = outcome.record.pc;
   thread.blocked_cycle = now_ + 1;
   return 0;

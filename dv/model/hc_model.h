@@ -41,6 +41,8 @@ enum Counter : unsigned { kCounterDropped = 12, kCounterOverrides = 13, kCounter
 constexpr unsigned kCounters = 15;
 constexpr unsigned kErrHandle = 1u << 1;
 constexpr unsigned kErrOrder = 1u << 2;
+constexpr unsigned kCtrlPredEn = 1u << 0;
+constexpr unsigned kCtrlRasEn = 1u << 2;
 
 class Model {
  public:
@@ -71,6 +73,10 @@ class Model {
   bool sweep_done() const;
   const Tables &tables() const { return tables_; }
 
+  // The self-test preloads BTB entries and watches the stacks through these
+  Tables &tables() { return tables_; }
+  const ReturnStack &stack(unsigned tid) const { return threads_[tid % kThreads].stack; }
+
  private:
   struct InFlight {
     Block block;
@@ -93,6 +99,7 @@ class Model {
     bool active = false;
     uint64_t next_pc = 0;
     History history;
+    ReturnStack stack;
     std::deque<InFlight> in_flight;
     std::deque<unsigned> ring;
     int64_t blocked_cycle = -1;
@@ -130,6 +137,7 @@ class Model {
   RecentRows recent_;
   uint16_t lfsr_ = kLfsrSeed;
   bool pred_enable_ = true;
+  bool ras_enable_ = true;
 
   uint64_t dropped_ = 0;
   uint64_t proto_errors_ = 0;
@@ -146,6 +154,7 @@ class Model {
   bool granted_ = false;
   unsigned grant_tid_ = 0;
   uint64_t grant_pc_ = 0;
+  ReturnStack stack_before_grant_;
   bool allocated_ = false;
   bool fetched_ = false;
   bool packet_settled_ = false;

@@ -1,4 +1,4 @@
-// Immediate-update baseline on branch traces: hc_model_run NAME... (reads NAME.btr and NAME.img)
+// Immediate-update baseline with the return stack on: hc_model_run NAME... (reads NAME.btr and NAME.img)
 #include <cstdio>
 #include <string>
 
@@ -10,8 +10,8 @@ int main(int argc, char **argv) {
     return 2;
   }
 
-  std::printf("%-24s %12s %12s %12s %12s %10s\n", "trace", "instructions", "cond", "cond_seen",
-              "cond_misp", "cond_mpki");
+  std::printf("%-24s %12s %12s %12s %12s %10s %10s %10s\n", "trace", "instructions", "cond",
+              "cond_seen", "cond_misp", "cond_mpki", "returns", "ret_misp");
   int status = 0;
   for (int arg = 1; arg < argc; arg++) {
     std::string name = argv[arg];
@@ -27,11 +27,13 @@ int main(int argc, char **argv) {
     }
 
     std::string label = name.substr(name.find_last_of('/') + 1);
-    std::printf("%-24s %12llu %12llu %12llu %12llu %10.3f\n", label.c_str(),
+    std::printf("%-24s %12llu %12llu %12llu %12llu %10.3f %10llu %10llu\n", label.c_str(),
                 static_cast<unsigned long long>(result.instructions),
                 static_cast<unsigned long long>(result.cond_branches),
                 static_cast<unsigned long long>(result.stats.cond),
-                static_cast<unsigned long long>(result.stats.mispredicted), result.cond_mpki());
+                static_cast<unsigned long long>(result.stats.mispredicted), result.cond_mpki(),
+                static_cast<unsigned long long>(result.returns),
+                static_cast<unsigned long long>(result.returns_mispredicted));
   }
   return status;
 }

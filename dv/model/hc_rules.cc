@@ -115,7 +115,8 @@ unsigned Tables::bim_entry(unsigned index) const {
   return unsigned(bim[bim_row(index)] >> (4 * (index & 15))) & 15;
 }
 
-Block predict(const Tables &tables, unsigned tid, uint64_t pc, bool enabled) {
+Block predict(const Tables &tables, unsigned tid, uint64_t pc, bool enabled,
+              const ReturnStack *stack) {
   Block block;
   block.tid = tid;
   block.start_pc = pc & kVaddrMask;
@@ -152,7 +153,7 @@ Block predict(const Tables &tables, unsigned tid, uint64_t pc, bool enabled) {
     if (out.taken) {
       block.end_offset = slot.offset;
       block.taken = true;
-      block.next_pc = rebuild_target(pc, slot);
+      block.next_pc = stack && slot.type == kReturn ? stack->top() : rebuild_target(pc, slot);
       return block;
     }
   }
@@ -190,6 +191,43 @@ void repair(History &history, const Checkpoint &checkpoint, const Block &block,
   if (flush.kind == kMispredict && flush.type == kCond) history.push(flush.taken);
   if (flush.kind == kMispredict && flush.taken) {
     history.shift_path(window_pc(block.start_pc, flush.offset));
+  }
+}
+
+void ReturnStack::push(uint64_t address) {
+  ptr = (ptr + 1) % kRasDepth;
+  entries[ptr] = address & kVaddrMask;
+}
+
+void ReturnStack::pop() { ptr = (ptr + kRasDepth - 1) % kRasDepth; }
+
+uint64_t return_address(uint64_t branch_pc, bool rvc) {
+  return (branch_pc + (rvc ? 2 : 4)) & kVaddrMask;
+}
+
+void stack_block(ReturnStack &stack, const Block &block, Checkpoint &checkpoint) {
+  checkpoint.ras_ptr = stack.ptr;
+  checkpoint.ras_top = stack.top();
+  if (!block.taken) return;
+
+  const BlockSlot &slot = block.slot[block.slots - 1];
+  if (slot.type == kCall || slot.type == kIndirectCall) {
+    stack.push(return_address(window_pc(block.start_pc, block.end_offset), slot.rvc));
+  } else if (slot.type == kReturn) {
+    stack.pop();
+  }
+}
+
+void repair_stack(ReturnStack &stack, const Checkpoint &checkpoint, const Block &block,
+                  const FlushRecord &flush) {
+  stack.ptr = checkpoint.ras_ptr;
+  stack.entries[stack.ptr] = checkpoint.ras_top;
+  if (flush.kind != kMispredict || !flush.taken) return;
+
+  if (flush.type == kCall || flush.type == kIndirectCall) {
+    stack.push(return_address(window_pc(block.start_pc, flush.offset), flush.rvc));
+  } else if (flush.type == kReturn) {
+    stack.pop();
   }
 }
 

@@ -24,6 +24,7 @@ constexpr unsigned kWbufPackets = 4;
 constexpr unsigned kRecentRows = 8;
 constexpr unsigned kGhrBits = 1024;
 constexpr unsigned kPathMask = 0xFFFF;
+constexpr unsigned kRasDepth = 16;
 constexpr uint16_t kLfsrSeed = 0xACE1;
 constexpr uint16_t kLfsrTaps = 0xB400;
 constexpr uint64_t kVaddrMask = (uint64_t(1) << 48) - 1;
@@ -128,7 +129,20 @@ struct Block {
   Snapshot snapshot;
 };
 
-Block predict(const Tables &tables, unsigned tid, uint64_t pc, bool enabled);
+// Speculative return stack of one thread
+struct ReturnStack {
+  std::array<uint64_t, kRasDepth> entries{};
+  unsigned ptr = 0;
+
+  uint64_t top() const { return entries[ptr]; }
+  void push(uint64_t address);
+  void pop();
+};
+
+// A return takes its next PC from the stack top only when a stack is passed
+// in, which is how CTRL.RAS_EN reaches the prediction.
+Block predict(const Tables &tables, unsigned tid, uint64_t pc, bool enabled,
+              const ReturnStack *stack = nullptr);
 
 // Speculative history
 struct History {
@@ -143,6 +157,8 @@ struct History {
 struct Checkpoint {
   unsigned head = 0;
   unsigned path = 0;
+  unsigned ras_ptr = 0;
+  uint64_t ras_top = 0;
 };
 
 struct FlushRecord {
@@ -158,6 +174,12 @@ struct FlushRecord {
 Checkpoint push_block(History &history, const Block &block);
 void repair(History &history, const Checkpoint &checkpoint, const Block &block,
             const FlushRecord &flush);
+
+// Stack operation of a block in s1 and its repair on flush
+uint64_t return_address(uint64_t branch_pc, bool rvc);
+void stack_block(ReturnStack &stack, const Block &block, Checkpoint &checkpoint);
+void repair_stack(ReturnStack &stack, const Checkpoint &checkpoint, const Block &block,
+                  const FlushRecord &flush);
 
 // Outcome of a block as training sees it
 struct Cut {

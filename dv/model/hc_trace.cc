@@ -145,9 +145,11 @@ bool read_image(const std::string &path, Image &image, std::string &error) {
 
 // Each correct-path block is predicted with the current tables and then
 // trained at once with its real outcome, as if it retired straight away.
+// The return stack is on and is repaired from the block's flush record.
 bool run_baseline(const Trace &trace, const Image &image, BaselineResult &result,
                   std::string &error) {
   Tables tables;
+  ReturnStack stack;
   RecentRows no_records;
   uint16_t lfsr = kLfsrSeed;
 
@@ -164,7 +166,9 @@ bool run_baseline(const Trace &trace, const Image &image, BaselineResult &result
   const size_t total = trace.branches.size();
 
   while (cursor < total) {
-    Block block = predict(tables, 0, pc, true);
+    Block block = predict(tables, 0, pc, true, &stack);
+    Checkpoint checkpoint;
+    stack_block(stack, block, checkpoint);
     Outcome outcome;
     uint64_t next = 0;
     uint64_t count = 0;
@@ -219,6 +223,10 @@ bool run_baseline(const Trace &trace, const Image &image, BaselineResult &result
       bool wrong = with_slot ? real->type != predicted->type || real->taken != predicted->taken ||
                                    (real->taken && real->target != block.next_pc)
                              : real->taken;
+      if (real->type == kReturn) {
+        result.returns++;
+        if (wrong) result.returns_mispredicted++;
+      }
       if (with_slot) {
         outcome.resolved[slot] = true;
         outcome.taken[slot] = real->taken;
@@ -237,6 +245,7 @@ bool run_baseline(const Trace &trace, const Image &image, BaselineResult &result
       }
     }
 
+    if (outcome.record.valid) repair_stack(stack, checkpoint, block, outcome.record);
     apply(tables, train(block, outcome, no_records, lfsr));
     count_retire(result.stats, block, outcome, unsigned(count));
     result.blocks++;

@@ -38,6 +38,8 @@ struct BaselineResult {
   uint64_t instructions = 0;
   uint64_t cond_branches = 0;
   uint64_t blocks = 0;
+  uint64_t returns = 0;
+  uint64_t returns_mispredicted = 0;
   ThreadStats stats;
 
   double cond_mpki() const;

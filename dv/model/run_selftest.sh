@@ -1,10 +1,10 @@
 #!/usr/bin/env bash
-# Builds the reference model, its self-test and the trace runner, and runs them
+# Builds the reference model, its self-test and the trace runner, and runs them: run_selftest.sh [build folder]
 set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 src=$root/dv/model
-build=$root/build/model
+build=${1:-$root/build/model}
 mkdir -p "$build"
 
 # Verilator ships the DPI header that hc_model_dpi.h includes
@@ -38,9 +38,13 @@ elif [ "$status" -ne 0 ] && [ "$failed" -eq 0 ]; then
   failed=1
 fi
 
-# The runner on the loop trace the self-test wrote: 2 mispredictions in 10 instructions
-runner=$("$build/hc_model_run" "$build/tiny_loop" 2>&1)
-if echo "$runner" | awk '$1 == "tiny_loop" && $2 == 10 && $3 == 4 && $5 == 2 && $6 == "200.000" { found = 1 } END { exit !found }'; then
+# The runner on the traces the self-test wrote: 2 mispredictions in 10 instructions for
+# the loop, and 3 conditional and 3 return mispredictions in 91 instructions for the calls
+runner=$("$build/hc_model_run" "$build/tiny_loop" "$build/tiny_calls" 2>&1)
+if echo "$runner" | awk '
+    $1 == "tiny_loop" && $2 == 10 && $3 == 4 && $5 == 2 && $6 == "200.000" && $7 == 0 && $8 == 0 { loop = 1 }
+    $1 == "tiny_calls" && $2 == 91 && $3 == 21 && $5 == 3 && $7 == 24 && $8 == 3 { calls = 1 }
+    END { exit !(loop && calls) }'; then
   echo "runner               pass"
   passed=$((passed + 1))
 else

@@ -217,6 +217,152 @@ void test_history() {
   EXPECT(wrap.head == 0 && wrap.bits[1023]);
 }
 
+// Return stacks
+
+Block taken_block(uint64_t start_pc, unsigned offset, unsigned type, bool rvc) {
+  Block block;
+  block.start_pc = start_pc;
+  block.slots = 1;
+  block.slot[0] = BlockSlot{offset, type, rvc, true, 0};
+  block.taken = true;
+  block.end_offset = offset;
+  return block;
+}
+
+void test_return_stack() {
+  EXPECT(return_address(0x1008, false) == 0x100C);
+  EXPECT(return_address(0x101E, true) == 0x1020);
+  EXPECT(return_address(0xFFFFFFFFFFFE, true) == 0);
+
+  ReturnStack stack;
+  EXPECT(stack.ptr == 0 && stack.top() == 0);
+  stack.push(0x1004);
+  stack.push(0x2008);
+  EXPECT(stack.ptr == 2 && stack.top() == 0x2008 && stack.entries[1] == 0x1004);
+  stack.pop();
+  EXPECT(stack.ptr == 1 && stack.top() == 0x1004);
+  stack.pop();
+  EXPECT(stack.ptr == 0 && stack.top() == 0);
+
+  // Underflow wraps to entry 15 and predicts what it holds
+  stack.entries[15] = 0x7770;
+  stack.pop();
+  EXPECT(stack.ptr == 15 && stack.top() == 0x7770);
+
+  // Seventeen pushes overwrite the oldest
+  ReturnStack full;
+  for (uint64_t i = 1; i <= 17; i++) full.push(0x1000 + 4 * i);
+  EXPECT(full.ptr == 1 && full.top() == 0x1044);
+  EXPECT(full.entries[0] == 0x1040 && full.entries[2] == 0x1008 && full.entries[15] == 0x103C);
+
+  // Sixteen pops come round to the newest value, not the oldest one
+  std::vector<uint64_t> seen;
+  for (unsigned i = 0; i < 17; i++) {
+    seen.push_back(full.top());
+    full.pop();
+  }
+  EXPECT(seen[0] == 0x1044 && seen[1] == 0x1040 && seen[15] == 0x1008 && seen[16] == 0x1044);
+  EXPECT(full.ptr == 0);
+}
+
+void test_return_predict() {
+  Tables tables;
+  Slot call = make_slot(4, kCall, 0x2000);
+  call.rvc = true;
+  tables.btb[0][0x80] = put_slot(put_slot(make_entry(0, 0), 0, call), 1, make_slot(12, kIndirectCall, 0x2000));
+  Slot ret = make_slot(2, kReturn, 0x3000);
+  tables.btb[1][0x100] = put_slot(make_entry(0, 0), 0, ret);
+
+  // Compressed call pushes bpc + 2
+  ReturnStack stack;
+  Block block = predict(tables, 0, 0x1000, true, &stack);
+  EXPECT(block.taken && block.end_offset == 4 && block.next_pc == 0x2000);
+  Checkpoint checkpoint;
+  stack_block(stack, block, checkpoint);
+  EXPECT(checkpoint.ras_ptr == 0 && checkpoint.ras_top == 0);
+  EXPECT(stack.ptr == 1 && stack.top() == 0x100A);
+
+  // Return takes the top with the stack on, the BTB target with it off
+  block = predict(tables, 0, 0x2000, true, &stack);
+  EXPECT(block.taken && block.end_offset == 2 && block.next_pc == 0x100A);
+  EXPECT(predict(tables, 0, 0x2000, true).next_pc == 0x3000);
+  stack_block(stack, block, checkpoint);
+  EXPECT(checkpoint.ras_ptr == 1 && checkpoint.ras_top == 0x100A);
+  EXPECT(stack.ptr == 0 && stack.entries[1] == 0x100A);
+
+  // Indirect call, four bytes
+  block = predict(tables, 0, 0x100A, true, &stack);
+  EXPECT(block.taken && block.end_offset == 12 && block.slot[0].type == kIndirectCall);
+  stack_block(stack, block, checkpoint);
+  EXPECT(stack.ptr == 1 && stack.top() == 0x101C);
+
+  // A block that is not taken, or a disabled predictor, leaves the stack alone
+  ReturnStack before = stack;
+  block = predict(tables, 0, 0x101E, true, &stack);
+  EXPECT(!block.taken);
+  stack_block(stack, block, checkpoint);
+  block = predict(tables, 0, 0x1000, false, &stack);
+  stack_block(stack, block, checkpoint);
+  EXPECT(stack.ptr == before.ptr && stack.entries == before.entries);
+  EXPECT(checkpoint.ras_ptr == 1 && checkpoint.ras_top == 0x101C);
+}
+
+void test_return_repair() {
+  ReturnStack stack;
+  stack.push(0x1100);
+  stack.push(0x1200);
+
+  // Return pops, then two wrong-path calls overwrite the old top
+  Block ret = taken_block(0x2000, 2, kReturn, true);
+  Checkpoint at_return;
+  stack_block(stack, ret, at_return);
+  EXPECT(at_return.ras_ptr == 2 && at_return.ras_top == 0x1200 && stack.ptr == 1);
+  Block call = taken_block(0x3000, 6, kCall, false);
+  Checkpoint ignored;
+  stack_block(stack, call, ignored);
+  stack_block(stack, call, ignored);
+  EXPECT(stack.ptr == 3 && stack.entries[2] == 0x3010 && stack.entries[3] == 0x3010);
+
+  // Replay at the return puts pointer and top back and does nothing more
+  repair_stack(stack, at_return, ret, FlushRecord{true, kReplay, 2, 0, false, false, 0x2004});
+  EXPECT(stack.ptr == 2 && stack.top() == 0x1200 && stack.entries[1] == 0x1100);
+  EXPECT(stack.entries[3] == 0x3010);
+
+  // Mispredicted return target pops once more
+  repair_stack(stack, at_return, ret, FlushRecord{true, kMispredict, 2, kReturn, true, true, 0x1300});
+  EXPECT(stack.ptr == 1 && stack.top() == 0x1100 && stack.entries[2] == 0x1200);
+
+  // Flush at a predicted call with another target pushes with the flush's own size
+  Checkpoint at_call;
+  stack_block(stack, call, at_call);
+  EXPECT(stack.ptr == 2 && stack.top() == 0x3010);
+  repair_stack(stack, at_call, call, FlushRecord{true, kMispredict, 6, kCall, true, true, 0x4000});
+  EXPECT(stack.ptr == 2 && stack.top() == 0x300E && stack.entries[1] == 0x1100);
+
+  // Not a branch at the call and a taken conditional before it both take the push back
+  stack_block(stack, call, at_call);
+  repair_stack(stack, at_call, call, FlushRecord{true, kNotBranch, 6, 0, false, false, 0x3010});
+  EXPECT(stack.ptr == 2 && stack.top() == 0x300E);
+  stack_block(stack, call, at_call);
+  repair_stack(stack, at_call, call, FlushRecord{true, kMispredict, 3, kCond, false, true, 0x3400});
+  EXPECT(stack.ptr == 2 && stack.top() == 0x300E);
+
+  // Call the BTB missed, in a block predicted not taken
+  Block plain;
+  plain.start_pc = 0x4000;
+  Checkpoint at_plain;
+  stack_block(stack, plain, at_plain);
+  EXPECT(stack.ptr == 2);
+  repair_stack(stack, at_plain, plain, FlushRecord{true, kMispredict, 3, kIndirectCall, false, true, 0x5000});
+  EXPECT(stack.ptr == 3 && stack.top() == 0x400A && stack.entries[2] == 0x300E);
+
+  // Repair of an underflowed pointer writes entry 15
+  ReturnStack empty;
+  Checkpoint wrapped{0, 0, 15, 0x6000};
+  repair_stack(empty, wrapped, ret, FlushRecord{true, kMispredict, 2, kReturn, true, true, 0x6000});
+  EXPECT(empty.ptr == 14 && empty.entries[15] == 0x6000);
+}
+
 // Training on hand-made views
 
 void test_train_allocate() {
@@ -500,6 +646,174 @@ void test_model_flow() {
   EXPECT(model.counter(kCounterDropped) == 0);
 }
 
+FetchEvent taken_fetch(unsigned handle, uint64_t start_pc, unsigned offset, unsigned type,
+                       uint64_t next_pc) {
+  FetchEvent event;
+  event.handle = handle;
+  event.start_pc = start_pc;
+  event.end_offset = offset;
+  event.taken = true;
+  event.next_pc = next_pc;
+  event.slot_valid = 1;
+  event.slot_offset = offset;
+  event.slot_type = type;
+  event.slot_taken = 1;
+  return event;
+}
+
+void test_model_returns() {
+  Model model;
+  model.echo = false;
+  int64_t now = 0;
+  sweep(model, now);
+  const int64_t start = now;
+
+  // Calls at 0x1008, 0x101C, 0x1020 and 0x300C (compressed), a return at 0x2004
+  Tables &tables = model.tables();
+  tables.btb[0][0x80] = put_slot(put_slot(make_entry(0, 0), 0, make_slot(4, kCall, 0x2000)), 1,
+                                 make_slot(14, kCall, 0x2000));
+  tables.btb[0][0x81] = put_slot(make_entry(0, 0), 0, make_slot(0, kCall, 0x2000));
+  Slot ret = make_slot(2, kReturn, 0x3000);
+  ret.rvc = true;
+  tables.btb[0][0x100] = put_slot(make_entry(0, 0), 0, ret);
+  Slot call = make_slot(6, kCall, 0x1020);
+  call.rvc = true;
+  tables.btb[0][0x180] = put_slot(make_entry(0, 0), 0, call);
+  const ReturnStack &stack = model.stack(0);
+
+  FlushEvent restart;
+  restart.record = FlushRecord{true, kRestart, 0, 0, false, false, 0x1000};
+  int result = 0;
+  model.cycle(start);
+  result |= model.flush(restart);
+  result |= model.end_cycle();
+  model.cycle(start + 1);
+  result |= model.end_cycle();
+
+  // Call, return, a wrong-path call that overwrites entry 1, return
+  model.cycle(start + 2);
+  result |= model.grant(0, 0x1000);
+  EXPECT(stack.ptr == 1 && stack.top() == 0x100C);
+  result |= model.end_cycle();
+  model.cycle(start + 3);
+  result |= model.grant(0, 0x2000);
+  EXPECT(stack.ptr == 0);
+  result |= model.end_cycle();
+  model.cycle(start + 4);
+  result |= model.grant(0, 0x100C);
+  EXPECT(stack.ptr == 1 && stack.top() == 0x1020);
+  result |= model.end_cycle();
+  model.cycle(start + 5);
+  result |= model.grant(0, 0x2000);
+  result |= model.alloc(0, 0);
+  result |= model.end_cycle();
+  model.cycle(start + 6);
+  result |= model.alloc(0, 1);
+  result |= model.fetch(taken_fetch(0, 0x1000, 4, kCall, 0x2000));
+  result |= model.end_cycle();
+
+  model.cycle(start + 7);
+  result |= model.alloc(0, 2);
+  Model btb_target = model;
+  EXPECT(btb_target.fetch(taken_fetch(1, 0x2000, 2, kReturn, 0x3000)) != 0 &&
+         contains(btb_target.last_mismatch, "fetch t0 next_pc expected=0x100c seen=0x3000"));
+  result |= model.fetch(taken_fetch(1, 0x2000, 2, kReturn, 0x100C));
+  result |= model.end_cycle();
+  model.cycle(start + 8);
+  result |= model.alloc(0, 3);
+  result |= model.fetch(taken_fetch(2, 0x100C, 14, kCall, 0x2000));
+  result |= model.end_cycle();
+  EXPECT(result == 0);
+
+  // Replay at the first return brings back the entry the wrong path overwrote
+  model.cycle(start + 9);
+  result |= model.fetch(taken_fetch(3, 0x2000, 2, kReturn, 0x1020));
+  FlushEvent flush;
+  flush.handle = 1;
+  flush.record = FlushRecord{true, kReplay, 2, 0, false, false, 0x2004};
+  result |= model.flush(flush);
+  EXPECT(stack.ptr == 1 && stack.top() == 0x100C);
+  result |= model.end_cycle();
+  model.cycle(start + 10);
+  result |= model.end_cycle();
+
+  model.cycle(start + 11);
+  result |= model.grant(0, 0x2004);
+  EXPECT(stack.ptr == 0);
+  result |= model.end_cycle();
+  model.cycle(start + 12);
+  result |= model.grant(0, 0x100C);
+  result |= model.end_cycle();
+
+  // With RAS_EN clear the return takes its BTB target and still pops
+  model.cycle(start + 13);
+  result |= model.ctrl_write(0xF & ~kCtrlRasEn);
+  result |= model.grant(0, 0x2000);
+  EXPECT(stack.ptr == 0 && stack.entries[1] == 0x1020);
+  result |= model.end_cycle();
+  model.cycle(start + 14);
+  result |= model.ctrl_write(0xF);
+  result |= model.alloc(0, 2);
+  result |= model.grant(0, 0x3000);
+  EXPECT(stack.ptr == 1 && stack.top() == 0x300E);
+  result |= model.end_cycle();
+  model.cycle(start + 15);
+  result |= model.alloc(0, 3);
+  result |= model.fetch(taken_fetch(2, 0x2004, 2, kReturn, 0x100C));
+  result |= model.end_cycle();
+  model.cycle(start + 16);
+  result |= model.alloc(0, 4);
+  result |= model.fetch(taken_fetch(3, 0x100C, 14, kCall, 0x2000));
+  result |= model.end_cycle();
+  model.cycle(start + 17);
+  result |= model.alloc(0, 5);
+  result |= model.fetch(taken_fetch(4, 0x2000, 2, kReturn, 0x3000));
+  result |= model.end_cycle();
+  EXPECT(result == 0);
+
+  // Flush at a call meets the grant of another call, which is killed before its push
+  model.cycle(start + 18);
+  result |= model.grant(0, 0x1020);
+  EXPECT(stack.ptr == 2 && stack.top() == 0x1024);
+  result |= model.fetch(taken_fetch(5, 0x3000, 6, kCall, 0x1020));
+  flush.handle = 3;
+  flush.record = FlushRecord{true, kMispredict, 14, kCall, true, true, 0x2004};
+  result |= model.flush(flush);
+  EXPECT(stack.ptr == 1 && stack.top() == 0x101E && stack.entries[2] == 0);
+  result |= model.end_cycle();
+  model.cycle(start + 19);
+  result |= model.end_cycle();
+
+  model.cycle(start + 20);
+  result |= model.grant(0, 0x2004);
+  EXPECT(stack.ptr == 0);
+  result |= model.end_cycle();
+  for (int64_t step = 21; step <= 22; step++) {
+    model.cycle(start + step);
+    result |= model.end_cycle();
+  }
+  model.cycle(start + 23);
+  result |= model.alloc(0, 4);
+  result |= model.end_cycle();
+  EXPECT(result == 0);
+
+  // Flush at that return pops again from the repaired pointer
+  model.cycle(start + 24);
+  result |= model.fetch(taken_fetch(4, 0x2004, 2, kReturn, 0x101E));
+  flush.handle = 4;
+  flush.record = FlushRecord{true, kMispredict, 2, kReturn, true, true, 0x1100};
+  result |= model.flush(flush);
+  EXPECT(stack.ptr == 0 && stack.entries[1] == 0x101E);
+  result |= model.end_cycle();
+
+  // Restart clears the stack
+  model.cycle(start + 25);
+  result |= model.flush(restart);
+  EXPECT(stack.ptr == 0 && stack.entries == ReturnStack().entries);
+  result |= model.end_cycle();
+  EXPECT(result == 0);
+}
+
 void test_model_credit() {
   Model model;
   model.echo = false;
@@ -652,6 +966,38 @@ void test_baseline(const std::string &directory) {
   EXPECT(result.stats.cond == 4 && result.stats.mispredicted == 2);
   EXPECT(result.cond_mpki() == 200.0);
 
+  // Calls from two sites, then recursion 18 deep. The first return of each
+  // window misses the BTB, and the outermost return finds its entry overwritten.
+  std::string calls = directory + "/tiny_calls";
+  {
+    std::ofstream trace(calls + ".btr");
+    trace << "# hand-written calls\nstart 10000\n";
+    for (int round = 0; round < 3; round++) {
+      trace << "10000 2 0 1 10200 1\n10200 3 0 1 10004 1\n10020 2 0 1 10200 8\n"
+               "10200 3 0 1 10024 1\n"
+            << (round < 2 ? "10024 0 0 1 10000 1\n" : "10024 0 0 0 10028 1\n");
+    }
+    trace << "10028 2 0 1 10118 1\n";
+    for (int level = 1; level < 18; level++) trace << "10118 0 0 0 1011c 1\n1011c 2 0 1 10118 1\n";
+    trace << "10118 0 0 1 10120 1\n";
+    for (int level = 1; level < 18; level++) trace << "10120 3 0 1 10120 1\n";
+    trace << "10120 3 0 1 1002c 1\nend 1002c 1\n";
+
+    // Nops stand in for the code, since only not-a-branch flushes read the image
+    std::ofstream image(calls + ".img");
+    image << "// hand-written calls\n// base 10000\n// halfwords 260\n";
+    for (int word = 0; word < 130; word++) image << "0013\n0000\n";
+  }
+  Trace call_trace;
+  Image call_image;
+  read = read_trace(calls + ".btr", call_trace, error) && read_image(calls + ".img", call_image, error);
+  EXPECT(read);
+  if (!read) return;
+  EXPECT(run_baseline(call_trace, call_image, result, error));
+  EXPECT(result.instructions == 91 && result.cond_branches == 21);
+  EXPECT(result.stats.cond == 4 && result.stats.mispredicted == 3);
+  EXPECT(result.returns == 24 && result.returns_mispredicted == 3);
+
   std::ofstream broken(name + "_broken.btr");
   broken << "start 10000\n10008 7 0 1 10004 3\nend 1000c 1\n";
   broken.close();
@@ -669,11 +1015,15 @@ int main(int argc, char **argv) {
       {"layout", test_layout},
       {"predict", test_predict},
       {"history", test_history},
+      {"return_stack", test_return_stack},
+      {"return_predict", test_return_predict},
+      {"return_repair", test_return_repair},
       {"train_allocate", test_train_allocate},
       {"train_window_way", test_train_window_way},
       {"train_recent_rows", test_train_recent_rows},
       {"train_cut_and_stats", test_train_cut_and_stats},
       {"model_flow", test_model_flow},
+      {"model_returns", test_model_returns},
       {"model_credit", test_model_credit},
       {"model_free_timing", test_model_free_timing},
       {"model_sweep_errors", test_model_sweep_errors},
