@@ -62,8 +62,9 @@ Tests
 the bound checkers and the model) and runs every test below on a fixed
 seed, from random initial state and with assertions on. It prints one line
 per test and a final count, and it exits non-zero if any test failed. Logs
-are written to ``build/tb/logs``. A single test can be selected with a
-name pattern, for example ``dv/run_tests.sh four_thread``.
+are written to ``build/tb/logs``, or under ``$BUILD_DIR`` when that is set.
+A single test can be selected with a name pattern, for example
+``dv/run_tests.sh four_thread``.
 
 The fetch model drives ``ft_ready`` at random and keeps one hold register
 per thread that toggles at random. The backend model walks the committed
@@ -79,6 +80,16 @@ when every thread has retired its trace or the first 3,000 trace lines
 checks from outside that an allocation always finds a free entry, that no
 thread holds more than 32 entries and that ``ft_valid`` never meets a set
 hold bit. Knobs and programs are plusargs, listed in the script.
+
+The testbench also keeps a shadow of the BTB, built from the writes seen
+at ``mon_btb_wr_*``, and looks up every grant in it. A block that ends
+in a return and was granted with ``CTRL.RAS_EN`` clear must show the
+target held in that return's slot as its next PC. This check runs in
+every test. Return statistics are counted on the correct path at retire.
+A return is mispredicted when its block retires with a mispredict flush
+record at the return's offset, and it is *overflowed* when calls went 16
+levels deeper than the return's own call before it ran, so its stack
+entry was overwritten.
 
 Programs under ``dv/tests/cases/tb`` are written by
 ``dv/tests/cases/tb/gen_cases.py``, which assembles and runs them.
@@ -155,3 +166,38 @@ Programs under ``dv/tests/cases/tb`` are written by
        ``target1 blocks_per_cycle=<x>``. The test fails below 0.95 or if a
        flush falls inside the window
      - Target 1, R8
+   * - ``ras_call_return``
+     - ``leafcall``, where leaves return in their first instruction and are
+       called from several sites, including calls at offset 15. At least
+       300 returns granted in the cycle after their call and predicted
+       right
+     - Return stacks
+   * - ``ras_wrong_path``
+     - ``fnptr`` and ``calls`` with flushes 10 to 40 cycles late. At least
+       50 wrong-path calls and 20 wrong-path returns transferred before
+       their flush, and at least 5 mispredict flushes each of calls and
+       returns
+     - Flush repair of the stack
+   * - ``ras_overflow``
+     - ``calls`` (depth 21). At least 5 overflowed returns mispredicted
+       and repaired
+     - Corner case, RAS overflow followed by a mispredicted return
+   * - ``ras_deep_recursion``
+     - ``ackermann`` (6,000 lines, depth 61) with frequent replays. At
+       least 500 returns from a depth over 16
+     - Return stacks
+   * - ``ras_four_thread``
+     - ``fnptr``, ``calls``, ``ackermann`` and ``quicksort`` together with
+       holds, at least 50 returns in every thread
+     - Per-thread stacks
+   * - ``ras_en``
+     - ``CTRL.RAS_EN`` cleared and set at random times during four-thread
+       traffic. At least 200 returns predicted from the BTB, and at least
+       20 stack predictions that differ from the BTB target
+     - ``CTRL`` timing
+   * - ``returns_on_<p>``, ``returns_off_<p>``
+     - ``calls``, ``fnptr`` and ``ackermann`` (6,000 lines) and
+       ``quicksort`` (10,000 lines) alone, with ``RAS_EN`` set and clear.
+       Each prints ``returns <p> executed=<n> mispredicted=<m> rate=<r>``
+       and needs at least 200 returns
+     - Return misprediction rate

@@ -1,10 +1,10 @@
 #!/usr/bin/env bash
 # Top-level tests: builds the testbench once with Verilator and runs every test on fixed seeds.
-# Usage: dv/run_tests.sh [name filter, a grep pattern]
+# Usage: dv/run_tests.sh [name filter, a grep pattern]; BUILD_DIR overrides build/tb
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-build=$root/build/tb
+build=${BUILD_DIR:-$root/build/tb}
 logs=$build/logs
 traces=$root/dv/tests/cases/traces
 cases=$root/dv/tests/cases/tb
@@ -63,7 +63,24 @@ tests+=(
   "pred_en|15|+test=pred_en $four_a +records=2000"
   "program_switch|17|+prog0=$traces/quicksort +switch0=$traces/crc32 +prog1=$traces/sieve +switch1=$traces/matmul +records=2000 +need_switches=2 +need_not_branch=3"
   "throughput|16|+test=throughput +prog0=$cases/stream +prog1=$cases/stream +prog2=$cases/stream +prog3=$cases/stream $fast +wrong_resolve=0"
+  "ras_call_return|18|+prog0=$cases/leafcall $fast +need_call_return=300 +need_returns=1000"
+  "ras_wrong_path|19|+prog0=$traces/fnptr +prog1=$traces/calls +records=3000 +flush_min=10 +flush_max=40 +need_wrong_calls=50 +need_wrong_returns=20 +need_call_flushes=5 +need_return_flushes=5"
+  "ras_overflow|20|+prog0=$traces/calls +records=6000 +need_depth=17 +need_overflow_mispredicts=5"
+  "ras_deep_recursion|21|+prog0=$traces/ackermann +records=6000 +replay=30 +need_depth=40 +need_deep_returns=500"
+  "ras_four_thread|22|+prog0=$traces/fnptr +prog1=$traces/calls +prog2=$traces/ackermann +prog3=$traces/quicksort +records=6000 $holds +need_returns=50"
+  "ras_en|23|+test=ras_en +prog0=$traces/fnptr +prog1=$traces/calls +prog2=$cases/leafcall +prog3=$cases/rvcall +records=4000 $holds +need_btb_returns=200 +need_ras_differs=20"
 )
+
+# Return misprediction rate with the stack and without it
+seed=24
+for program in calls fnptr ackermann quicksort; do
+  records=6000
+  [ $program = quicksort ] && records=10000
+  measure="+prog0=$traces/$program +records=$records +measure_returns +need_returns=200"
+  tests+=("returns_on_$program|$seed|$measure")
+  tests+=("returns_off_$program|$((seed + 1))|$measure +ctrl=b +need_btb_returns=100")
+  seed=$((seed + 2))
+done
 
 # Run
 passed=0
@@ -77,7 +94,7 @@ for entry in "${tests[@]}"; do
   status=$?
   if [ $status -eq 0 ] && grep -q "^PASS " "$log"; then
     passed=$((passed + 1))
-    extra=$(grep -m 1 -E "^target1 |fraction" "$log")
+    extra=$(grep -m 1 -E "^target1 |^returns [^ ]+ executed=|fraction" "$log")
     printf "PASS %-22s seed %-3s %s\n" "$name" "$seed" "$extra"
   else
     failed=$((failed + 1))

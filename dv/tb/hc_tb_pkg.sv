@@ -38,6 +38,14 @@ package hc_tb_pkg;
   localparam int PathCorrect = 0;
   localparam int PathWrong = 1;
   localparam int PathBeyond = 2;
+  localparam int TypeCall = 2;
+  localparam int TypeReturn = 3;
+  localparam int TypeIndirectCall = 5;
+  localparam int RasDepth = 16;
+
+  function automatic bit is_call(int kind);
+    return kind == TypeCall || kind == TypeIndirectCall;
+  endfunction
 
   // xorshift64, seeded from +seed
   class Rng;
@@ -90,8 +98,41 @@ package hc_tb_pkg;
     longint unsigned end_pc;
     int              end_count;
 
+    // Call depth after each trace line, and for each return whether a call 16 levels deeper
+    // overwrote its stack entry before it ran
+    int              depth_after[$];
+    bit              overflowed[$];
+
     function new(string name);
       this.name = name;
+    endfunction
+
+    function string short_name();
+      for (int i = name.len() - 1; i >= 0; i--)
+        if (name.getc(i) == "/") return name.substr(i + 1, name.len() - 1);
+      return name;
+    endfunction
+
+    function void analyse_calls();
+      int frame_depth[$];
+      int frame_peak[$];
+      int depth = 0;
+      int peak;
+      foreach (trace[i]) begin
+        overflowed.push_back(0);
+        if (is_call(trace[i].kind)) begin
+          depth++;
+          frame_depth.push_back(depth);
+          frame_peak.push_back(depth);
+        end else if (trace[i].kind == TypeReturn && frame_depth.size() > 0) begin
+          peak = frame_peak.pop_back();
+          overflowed[i] = peak >= frame_depth.pop_back() + RasDepth;
+          if (frame_peak.size() > 0 && peak > frame_peak[frame_peak.size() - 1])
+            frame_peak[frame_peak.size() - 1] = peak;
+          depth--;
+        end
+        depth_after.push_back(depth);
+      end
     endfunction
 
     function string load(string base, int max_records);
@@ -131,6 +172,7 @@ package hc_tb_pkg;
       end
       $fclose(fd);
       if (!seen_end || image.size() == 0) return {"incomplete files for ", base};
+      analyse_calls();
       return "";
     endfunction
 
@@ -206,6 +248,7 @@ package hc_tb_pkg;
     int              slot_type[2];
     bit              slot_taken[2];
     longint          fetched;
+    longint          granted;
     int              path;
     instr_t          instrs[$];
 
@@ -231,6 +274,14 @@ package hc_tb_pkg;
 
     function int slot_count();
       return int'(slot_valid[0]) + int'(slot_valid[1]);
+    endfunction
+
+    // Type of the slot that ends a taken block, or NoBranch
+    function int taken_type();
+      if (!taken) return NoBranch;
+      for (int i = 0; i < 2; i++)
+        if (slot_valid[i] && slot_offset[i] == end_offset && slot_taken[i]) return slot_type[i];
+      return NoBranch;
     endfunction
 
     function int kept_instructions();
@@ -318,6 +369,16 @@ package hc_tb_pkg;
     longint          last_progress;
     longint          retired_blocks;
     longint          retired_instructions;
+    Block            last_retired;
+
+    // Return statistics of the correct path
+    int              max_depth;
+    longint          returns_executed;
+    longint          returns_mispredicted;
+    longint          returns_wrong_target;
+    longint          deep_returns;
+    longint          overflow_returns;
+    longint          overflow_mispredicted;
 
     function new(int tid);
       this.tid = tid;
@@ -391,6 +452,13 @@ package hc_tb_pkg;
     longint     not_branch_flushes;
     longint     program_switches;
     longint     last_flush_cycle = -1;
+    longint     wrong_path_calls;
+    longint     wrong_path_returns;
+    longint     call_flushes;
+    longint     return_flushes;
+    longint     call_return_pairs;
+    longint     call_return_hits;
+    string      wrong_target_notes[$];
     bit         unresolved_handle[64];
     longint     reused_unresolved;
 
@@ -464,6 +532,9 @@ package hc_tb_pkg;
 
       if (block.path == PathCorrect) walk(thread, block, now);
       else if (block.path == PathWrong) walk_wrong(thread, block, now);
+
+      if (block.path == PathWrong && is_call(block.taken_type())) wrong_path_calls++;
+      if (block.path == PathWrong && block.taken_type() == TypeReturn) wrong_path_returns++;
     endfunction
 
     function void diverge(ThreadState thread, Block block, int kind, int offset, int branch_type,
@@ -541,6 +612,8 @@ package hc_tb_pkg;
           end
           instr.taken = record.taken;
           instr.next_pc = record.taken ? record.target : cur + length;
+          if (workload.depth_after[thread.pos] > thread.max_depth)
+            thread.max_depth = workload.depth_after[thread.pos];
           thread.pos++;
           thread.count = 0;
           if (kind == 5 && length == 2) compressed_calls++;
@@ -652,6 +725,8 @@ package hc_tb_pkg;
             offset == named.slot_offset[1])
           two_cond_slot1_flushes++;
         if (kind == KindNotBranch) not_branch_flushes++;
+        if (kind == KindMispredict && is_call(named.div_type)) call_flushes++;
+        if (kind == KindMispredict && named.div_type == TypeReturn) return_flushes++;
       end
       cancel_resolves(named, named.kept_limit);
     endfunction
@@ -735,6 +810,44 @@ package hc_tb_pkg;
       return port;
     endfunction
 
+    // Return statistics of a retiring block
+    function void count_returns(ThreadState thread, Block block);
+      Block previous = thread.last_retired;
+      bit   missed;
+      foreach (block.instrs[i]) begin
+        if (block.instrs[i].offset >= block.kept_limit || block.instrs[i].kind != TypeReturn)
+          continue;
+        missed = block.diverged && block.div_kind == KindMispredict &&
+                 block.div_offset == block.instrs[i].offset;
+        thread.returns_executed++;
+        if (missed) thread.returns_mispredicted++;
+        if (missed && block.taken_type() == TypeReturn && block.end_offset == block.instrs[i].offset) begin
+          thread.returns_wrong_target++;
+          if (wrong_target_notes.size() < 4)
+            wrong_target_notes.push_back($sformatf(
+                "thread %0d return at %h (trace line %0d, depth %0d) predicted %h, went to %h",
+                thread.tid, block.instrs[i].pc, block.instrs[i].pos_before,
+                thread.workload.depth_after[block.instrs[i].pos_before] + 1, block.next_pc,
+                block.div_pc));
+        end
+        if (thread.workload.depth_after[block.instrs[i].pos_before] >= RasDepth)
+          thread.deep_returns++;
+        if (thread.workload.overflowed[block.instrs[i].pos_before]) begin
+          thread.overflow_returns++;
+          if (missed) thread.overflow_mispredicted++;
+        end
+      end
+
+      // A leaf return granted in the cycle after its call
+      if (previous != null && !previous.diverged && is_call(previous.taken_type()) &&
+          block.instrs.size() > 0 && block.instrs[0].kind == TypeReturn &&
+          block.granted == previous.granted + 1) begin
+        call_return_pairs++;
+        if (!(block.diverged && block.div_offset == block.instrs[0].offset)) call_return_hits++;
+      end
+      thread.last_retired = block;
+    endfunction
+
     function retire_port_t choose_retire(longint now);
       retire_port_t port;
       int first = rng.below(4);
@@ -751,6 +864,7 @@ package hc_tb_pkg;
             thread.div_block == block || block.retire_after > now)
           continue;
         port = '{1, thread.tid, block.handle, block.kept_instructions(), 0};
+        count_returns(thread, block);
         forget_block(block);
         void'(thread.blocks.pop_front());
         thread.retired_blocks++;

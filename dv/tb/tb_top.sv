@@ -138,6 +138,21 @@ module tb_top;
   wire        mon_pkt_drop = u_bpu.mon_pkt_drop;
   wire        mon_sweep_busy = u_bpu.mon_sweep_busy;
 
+  // BTB contents as written at the RAM wrappers, for the return targets seen with RAS_EN clear
+  typedef struct packed {
+    logic            valid;
+    logic [1:0]      tid;
+    logic [11:0]     tag;
+    logic [1:0][30:0] slots;
+  } btb_entry_t;
+
+  typedef struct {
+    bit         hit;
+    btb_entry_t entry;
+    bit         pred_en;
+    bit         ras_en;
+  } lookup_t;
+
   // Clock and the two points of every cycle
   event drive_ev;
   event sample_ev;
@@ -190,6 +205,9 @@ module tb_top;
   // Measurements
   localparam int Ring = 4096;
   longint grant_cycle_ring[Ring];
+  lookup_t grant_lookup_ring[Ring];
+  lookup_t handle_lookup[64];
+  btb_entry_t btb_shadow[1024][4];
   int     grant_tid_ring[Ring];
   longint unsigned grant_pc_ring[Ring];
   longint alloc_grant_cycle[64];
@@ -203,6 +221,9 @@ module tb_top;
   longint throughput_cycles;
   longint throughput_allocs;
   longint throughput_flushes;
+  longint returns_from_btb;
+  longint returns_from_ras;
+  longint returns_ras_differs;
   int     proto_errors_sent;
 
   function automatic void fail(string message);
@@ -274,6 +295,7 @@ module tb_top;
     foreach (counter_adjust[i]) counter_adjust[i] = 0;
     ctrl_shadow = 4'hF;
     hold_register = 0;
+    foreach (btb_shadow[row, way]) btb_shadow[row][way] = '0;
     ready_seen = 0;
   endfunction
 
@@ -444,6 +466,74 @@ module tb_top;
     if (total > occupancy_max) occupancy_max = total;
   endfunction
 
+  // Return stack checks against the BTB shadow
+  function automatic lookup_t btb_lookup(int tid, bit [47:0] pc);
+    lookup_t    result;
+    bit [9:0]   set;
+    bit [11:0]  tag;
+    btb_entry_t entry;
+    set = pc[14:5] ^ {2'(tid), 8'b0};
+    tag = pc[26:15] ^ pc[38:27];
+    result.hit = 0;
+    result.pred_en = ctrl_shadow[0];
+    result.ras_en = ctrl_shadow[2];
+    for (int way = 0; way < 4 && !result.hit; way++) begin
+      entry = btb_shadow[set][way];
+      if (entry.valid && entry.tid == 2'(tid) && entry.tag == tag) begin
+        result.hit = 1;
+        result.entry = entry;
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic void btb_shadow_write();
+    btb_entry_t data = mon_btb_wr_data;
+    btb_entry_t mask = mon_btb_wr_mask;
+    for (int way = 0; way < 4; way++)
+      if (mon_btb_wr_en[way])
+        btb_shadow[mon_btb_wr_row][way] = (btb_shadow[mon_btb_wr_row][way] & ~mask) | (data & mask);
+  endfunction
+
+  function automatic bit [47:0] slot_target(bit [47:0] pc, bit [30:0] slot);
+    bit [26:0] region = pc[47:21];
+    case (slot[21:20])
+      2'b01: region = region + 1;
+      2'b11: region = region - 1;
+      default: ;
+    endcase
+    return {region, slot[19:0], 1'b0};
+  endfunction
+
+  // A taken return predicted with RAS_EN clear must go to its BTB slot's target
+  function automatic void check_return_target(int handle, bit [47:0] start_pc, int end_offset,
+                                              bit [47:0] next_pc, int path);
+    lookup_t   lookup = handle_lookup[handle];
+    bit [30:0] slot;
+    bit [47:0] target;
+    int        found = -1;
+    if (!lookup.hit)
+      fail($sformatf("block %h of entry %0d ends in a return, but the BTB shadow had no hit at its grant",
+                     start_pc, handle));
+    for (int i = 0; i < 2 && found < 0; i++) begin
+      slot = lookup.entry.slots[i];
+      if (slot[30] && int'(slot[29:26]) == end_offset) found = i;
+    end
+    if (found < 0 || slot[25:23] != 3'(TypeReturn))
+      fail($sformatf("block %h of entry %0d ends in a return at offset %0d, which no slot of the BTB shadow holds",
+                     start_pc, handle, end_offset));
+    target = slot_target(start_pc, lookup.entry.slots[found]);
+    if (!lookup.ras_en) begin
+      returns_from_btb++;
+      if (next_pc != target)
+        fail($sformatf("return in block %h predicted %h with RAS_EN clear, BTB slot %0d holds %h (path %0d)",
+                       start_pc, next_pc, found, target, path));
+    end else begin
+      returns_from_ras++;
+      if (next_pc != target) returns_ras_differs++;
+    end
+  endfunction
+
   // Sample point: observe, call the model in event order, then update the fetch and backend models
   function automatic void sample_ports();
     Block  block;
@@ -483,9 +573,16 @@ module tb_top;
       grant_cycle_ring[ring_index] = cycle;
       grant_tid_ring[ring_index] = mon_grant_tid;
       grant_pc_ring[ring_index] = mon_grant_pc;
+      grant_lookup_ring[ring_index] = btb_lookup(int'(mon_grant_tid), mon_grant_pc);
     end
-    if (mon_alloc_valid)
+    if (mon_alloc_valid) begin
       check_model(hcm_alloc(int'(mon_alloc_tid), int'(mon_alloc_handle)), "allocation");
+      ring_index = int'((cycle - 3) % Ring);
+      if (grant_cycle_ring[ring_index] != cycle - 3 || grant_tid_ring[ring_index] != mon_alloc_tid)
+        fail($sformatf("entry %0d allocated for thread %0d without its grant three cycles earlier",
+                       mon_alloc_handle, mon_alloc_tid));
+      handle_lookup[mon_alloc_handle] = grant_lookup_ring[ring_index];
+    end
     if (ft_valid && ft_ready)
       check_model(hcm_fetch(int'(ft_tid), int'(ft_handle), longint'(ft_start_pc), int'(ft_end_offset),
                             int'(ft_taken), longint'(ft_next_pc), int'(ft_slot_valid),
@@ -493,9 +590,11 @@ module tb_top;
                   "fetch-target transfer");
     if (mon_pkt_enqueue || mon_pkt_drop)
       check_model(hcm_packet(int'(mon_pkt_enqueue), int'(mon_pkt_drop)), "write-buffer decision");
-    if (mon_btb_wr_en != 0)
+    if (mon_btb_wr_en != 0) begin
       check_model(hcm_btb_write(int'(mon_btb_wr_en), int'(mon_btb_wr_row), mon_btb_wr_data,
                                 mon_btb_wr_mask, int'(mon_sweep_busy)), "BTB write");
+      btb_shadow_write();
+    end
     if (mon_bim_wr_en)
       check_model(hcm_bim_write(int'(mon_bim_wr_row), mon_bim_wr_data, mon_bim_wr_mask,
                                 int'(mon_sweep_busy)), "bimodal write");
@@ -534,6 +633,7 @@ module tb_top;
         block.taken = ft_taken;
         block.next_pc = ft_next_pc;
         block.slot_valid = ft_slot_valid;
+        block.granted = alloc_grant_cycle[ft_handle];
         for (slot = 0; slot < 2; slot++) begin
           block.slot_offset[slot] = int'(ft_slot_offset[4*slot+:4]);
           block.slot_type[slot] = int'(ft_slot_type[3*slot+:3]);
@@ -541,6 +641,8 @@ module tb_top;
         end
         backend.accept(block, cycle);
         if (backend.failure != "") fail(backend.failure);
+        if (block.taken_type() == TypeReturn)
+          check_return_target(block.handle, block.start_pc, block.end_offset, block.next_pc, block.path);
       end
 
       // Zero-bubble check: the grant after a taken block's grant
@@ -842,10 +944,66 @@ module tb_top;
     toggle_done = 1;
   endtask
 
+  task automatic toggle_ras_en();
+    while (!toggle_stop) begin
+      wait_cycles(apb_rng.between(200, 800));
+      apb_write(12'h004, 32'h0000_000B);
+      wait_cycles(apb_rng.between(200, 800));
+      apb_write(12'h004, 32'h0000_000F);
+    end
+    toggle_done = 1;
+  endtask
+
   function automatic void require(string plusarg, longint seen, string what);
     int needed = plusarg_int(plusarg, -1);
     $display("%s: %0d", what, seen);
     if (needed >= 0 && seen < needed) fail($sformatf("%s: %0d, at least %0d required", what, seen, needed));
+  endfunction
+
+  function automatic void report_returns();
+    longint fewest = -1;
+    longint executed = 0, mispredicted = 0, wrong_target = 0, deep = 0, overflowed = 0;
+    longint overflow_missed = 0;
+    int     depth = 0;
+    ThreadState thread;
+    foreach (backend.threads[t]) begin
+      thread = backend.threads[t];
+      if (!thread.enabled || thread.idle) continue;
+      executed += thread.returns_executed;
+      mispredicted += thread.returns_mispredicted;
+      wrong_target += thread.returns_wrong_target;
+      deep += thread.deep_returns;
+      overflowed += thread.overflow_returns;
+      overflow_missed += thread.overflow_mispredicted;
+      if (thread.max_depth > depth) depth = thread.max_depth;
+      if (fewest < 0 || thread.returns_executed < fewest) fewest = thread.returns_executed;
+      if ($test$plusargs("measure_returns"))
+        $display("returns %s executed=%0d mispredicted=%0d rate=%0.4f ras_en=%0d",
+                 thread.workload.short_name(), thread.returns_executed, thread.returns_mispredicted,
+                 thread.returns_executed == 0 ? 0.0 :
+                 real'(thread.returns_mispredicted) / real'(thread.returns_executed),
+                 ctrl_shadow[2]);
+    end
+    $display("retired returns %0d, mispredicted %0d (%0d predicted as a return with a wrong target)",
+             executed, mispredicted, wrong_target);
+    $display("retired returns from depth over 16 %0d, overflowed %0d (%0d mispredicted)", deep,
+             overflowed, overflow_missed);
+    foreach (backend.wrong_target_notes[i]) $display("  %s", backend.wrong_target_notes[i]);
+    $display("taken returns from the BTB %0d, from the stack %0d (%0d differ from the BTB)",
+             returns_from_btb, returns_from_ras, returns_ras_differs);
+    require("need_returns", fewest < 0 ? 0 : fewest, "fewest retired returns of a thread");
+    require("need_depth", depth, "deepest call depth on the correct path");
+    require("need_deep_returns", deep, "returns from depth over 16");
+    require("need_overflow_mispredicts", overflow_missed, "mispredicted returns after an overflow");
+    require("need_wrong_calls", backend.wrong_path_calls, "wrong-path calls transferred");
+    require("need_wrong_returns", backend.wrong_path_returns, "wrong-path returns transferred");
+    require("need_call_flushes", backend.call_flushes, "mispredict flushes of calls");
+    require("need_return_flushes", backend.return_flushes, "mispredict flushes of returns");
+    require("need_call_return", backend.call_return_hits,
+            "leaf returns granted right after their call and predicted right");
+    $display("call and return granted in consecutive cycles: %0d", backend.call_return_pairs);
+    require("need_btb_returns", returns_from_btb, "taken returns predicted with RAS_EN clear");
+    require("need_ras_differs", returns_ras_differs, "stack-predicted returns that differ from the BTB");
   endfunction
 
   task automatic report();
@@ -873,6 +1031,7 @@ module tb_top;
     require("need_switches", backend.program_switches, "program switches");
     require("need_occupancy", occupancy_max, "largest FTQ occupancy");
     require("need_errors", proto_errors_sent, "erroneous transactions sent");
+    report_returns();
 
     if ($test$plusargs("measure_bubbles")) begin
       fraction = taken_blocks == 0 ? 0.0 : real'(taken_next_cycle) / real'(taken_blocks);
@@ -892,6 +1051,8 @@ module tb_top;
   endtask
 
   // Test sequence
+  bit [31:0] ctrl_value;
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "traces";
     seed = plusarg_int("seed", 1);
@@ -920,6 +1081,12 @@ module tb_top;
     #0.1ns;
     rst_n = 1;
 
+    // CTRL is written before the first restart so that every block of the run sees it
+    if ($value$plusargs("ctrl=%h", ctrl_value)) begin
+      wait_ready();
+      apb_write(12'h004, ctrl_value);
+    end
+
     case (test_name)
       "apb": run_apb_checks();
       "reset": run_reset_checks();
@@ -927,6 +1094,12 @@ module tb_top;
         traffic_on = 1;
         fork
           toggle_pred_en();
+        join_none
+      end
+      "ras_en": begin
+        traffic_on = 1;
+        fork
+          toggle_ras_en();
         join_none
       end
       "throughput": begin
@@ -940,7 +1113,7 @@ module tb_top;
 
     wait_for_traffic_end();
     traffic_on = 0;
-    if (test_name == "pred_en") begin
+    if (test_name == "pred_en" || test_name == "ras_en") begin
       toggle_stop = 1;
       while (!toggle_done) @(sample_ev);
     end

@@ -303,12 +303,56 @@ def twocond(p):
     exit_sequence(p)
 
 
+def leafcall(p):
+    # Leaves that return in their first instruction, called from several sites, a call linked
+    # through t0, and calls in the last halfword of a window
+    p.label("start")
+    p.op(4, "addi", "a0", "zero", 400)
+    p.op(4, "lui", "t1", 0x10)
+    p.op(4, "addi", "t1", "t1", p.labels.get("leaf_short", BASE) - BASE)
+    p.align(32)
+    p.label("loop")
+    p.op(4, "jal", "ra", "leaf_wide")
+    p.op(4, "andi", "a2", "a0", 1)
+    p.op(4, "bne", "a2", "zero", "odd")
+    p.op(4, "jal", "ra", "leaf_wide")
+    p.op(2, "c.jalr", "t1")
+    p.op(2, "c.j", "tail")
+    p.label("odd")
+    p.op(4, "jal", "t0", "middle")
+    p.label("tail")
+
+    # The return address of the first call starts the next window, the second call straddles it
+    p.pad_to(p.pc | 0x1E)
+    p.op(2, "c.jalr", "t1")
+    p.pad_to(p.pc | 0x1E)
+    p.op(4, "jal", "ra", "leaf_wide")
+    p.op(2, "c.addi", "a0", -1)
+    p.op(2, "c.bnez", "a0", "loop")
+    p.op(2, "c.j", "done")
+
+    # One window per function, so that the BTB holds every return
+    p.align(32)
+    p.label("leaf_wide")
+    p.op(4, "jalr", "zero", "ra")
+    p.align(32)
+    p.label("leaf_short")
+    p.op(2, "c.jr", "ra")
+    p.align(32)
+    p.label("middle")
+    p.op(2, "c.addi", "a1", 1)
+    p.op(4, "jal", "ra", "leaf_short")
+    p.op(4, "jalr", "zero", "t0")
+    exit_sequence(p)
+
+
 CASES = [
     (bringup, "bringup", "counted loop, call, 4-byte return and a straddling instruction"),
     (hotloop, "hotloop", "one-window loop with a compressed backward branch"),
     (stream, "stream", "four-window loop with one branch per iteration"),
     (twocond, "twocond", "two conditional branches in one window, the second data dependent"),
     (rvcall, "rvcall", "c.jalr and jalr calls, c.jr and jalr returns, c.jr indirect jumps"),
+    (leafcall, "leafcall", "calls to leaves that return at once, a t0-linked call, calls at offset 15"),
 ]
 
 
