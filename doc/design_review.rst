@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was shown with a concrete
 case, and the plan was changed before the RTL was written. A second
-reading of the plan against the requirements added the findings marked
-S1 and S2. The last column names the test or run that covers the case.
+reading of the plan against the requirements added S1 and S2, and a
+review of the first specification by a reviewer who had not written it
+added S3 to S10. The last column names the test or run that covers the case.
 Test names are those of ``dv/run_tests.sh``.
 
 .. list-table::
@@ -24,7 +25,7 @@ Test names are those of ``dv/run_tests.sh``.
      - High
      - Credit is reserved at grant and counts every thread's blocks in
        s1 to s3. Killed blocks return it.
-     - TBD
+     - ``pool_full`` (FTQ at 64 entries with holds and slow retire), the ``alloc_takes_free_entry`` and credit checkers
    * - R2
      - A block reads a table, a training write to that row lands, and the
        block reaches the fetch port five cycles later. A model fed only
@@ -32,7 +33,7 @@ Test names are those of ``dv/run_tests.sh``.
      - High
      - The model gets every grant, allocation and table write in cycle
        order and runs every granted block.
-     - TBD
+     - Every top-level test, bit-exact against the model with the event order; ``four_thread_a`` to ``_c`` with random holds
    * - R3
      - Twenty in-flight instances of a loop branch all train from the
        same stale snapshot. Two instances of a missed branch allocate two
@@ -41,7 +42,7 @@ Test names are those of ``dv/run_tests.sh``.
      - Masked writes of changed fields only, training from the newest
        value of the last eight rows written per table, window way reuse,
        lowest way alone on a multi-hit.
-     - TBD
+     - ``btb_miss_loop``, the hc_upd unit tests ``loop`` and ``reuse``, and the model's comparison of every table write
    * - R4
      - A flush at the second conditional slot of a block pushes one
        history bit instead of two, because the checkpoint holds no slot
@@ -49,14 +50,14 @@ Test names are those of ``dv/run_tests.sh``.
      - High
      - The checkpoint holds the start PC and both slots' valid, offset,
        type, compressed flag and direction.
-     - TBD
+     - ``slot1_flush`` and the hc_ghr unit test (three-bit repairs)
    * - R5
      - A compressed indirect call misses in the BTB, and repair and
        training assume a 4-byte call.
      - High
      - Resolve and flush carry a compressed flag, stored in the flush
        record and the BTB slot.
-     - TBD
+     - ``rvc_calls`` (``c.jalr`` and ``c.jr`` in ``fnptr`` and ``rvcall``)
    * - R6
      - A freed entry keeps a resolved outcome that its next block
        trains on. A branch resolved before a replay in front of it trains
@@ -64,19 +65,19 @@ Test names are those of ``dv/run_tests.sh``.
      - High
      - Resolved bits and a cut per entry, cleared at allocation and cut
        at flush. Only resolved slots inside the cut train.
-     - TBD
+     - ``replay_reuse``
    * - R7
      - A restart flush sent in the first cycle after ``rst_n`` rises is
        lost in the synchronized reset, so the thread never starts.
      - High
      - ``bpu_ready`` rises in the first cycle in which the ports accept.
-     - TBD
+     - ``reset_traffic``
    * - R8
      - With single-port banks, writes to rows that four threads read
        every cycle get almost no cycles, and most packets drop.
      - High
      - Every table is on one-read, one-write macros with bit masks.
-     - TBD
+     - ``throughput`` (four threads at 1.00 blocks per cycle, ``DROPPED`` read as 0)
    * - R9
      - The aging sweep has no completion bound on single-port banks.
      - Medium
@@ -95,7 +96,7 @@ Test names are those of ``dv/run_tests.sh``.
      - Eight entries are reserved for every thread. A thread is granted
        beyond eight only while the free entries still cover the other
        threads' unused reservations.
-     - TBD
+     - ``pool_full`` (thread 3 never retires while the other three finish)
    * - S2
      - A BTB slot predicts a branch where none exists (program change or
        tag alias). No port can report it, so a replay there loops and
@@ -103,4 +104,58 @@ Test names are those of ``dv/run_tests.sh``.
      - High
      - A not-a-branch flush kind redirects to the next instruction,
        pushes no history bit and clears the slot when the block retires.
-     - TBD
+     - ``program_switch`` (two threads switch programs, not-a-branch flushes remove the stale slots)
+   * - S3
+     - A retire and a restart flush of one thread in one cycle (a trap at
+       commit) could train the block or report a stale handle, depending
+       on the reading.
+     - High
+     - The order is resolve, flush, retire, so the retire is a protocol
+       error. The backend retires before it restarts.
+     - The model and the design agree on every cycle of every test. No
+       directed test presents the pair.
+   * - S4
+     - A flush at an offset outside the block's kept range moves the cut
+       back out and drops the earlier mispredict record.
+     - Medium
+     - The backend names only offsets inside the kept range. The design
+       applies such a flush as written and does not check it.
+     - Not checked by the design. The testbench never sends one.
+   * - S5
+     - "Last eight packets" and "the entry after the write" each had two
+       readings, so the model and the design could pick different ways.
+     - High
+     - Eight writes per table, holding the packet's base with the written
+       fields replaced.
+     - hc_upd unit tests ``loop``, ``reuse`` and ``alloc``, and the model's
+       comparison of every table write
+   * - S6
+     - Whether a dropped allocation advances the LFSR was open.
+     - High
+     - It advances in u2, dropped or not.
+     - hc_upd unit test ``full``
+   * - S7
+     - Whether a flush with a protocol error kills blocks and blocks the
+       thread's next grant was open.
+     - Medium
+     - It kills nothing and does not block the grant.
+     - ``protocol_errors`` with the ``grant_not_in_flush`` checker
+   * - S8
+     - With ``PRED_EN`` clear, a snapshot without the hit lets training
+       allocate a second way for a window the BTB already holds.
+     - High
+     - The snapshot always records the true lookup.
+     - ``pred_en``
+   * - S9
+     - One thread alone in a loop inside one window reads the same rows
+       every cycle, so a buffered write to those rows waits for as long as
+       the loop runs and later packets are dropped.
+     - Medium
+     - None in this release. The write completes when the loop exits, and
+       a saturated counter needs no write.
+     - Listed in the README known issues. Not measured.
+   * - S10
+     - Without a return stack, a return slot never learned a new target.
+     - Medium
+     - Returns are retargeted like every other type.
+     - ``single_calls`` and ``rvc_calls``, bit-exact against the model
