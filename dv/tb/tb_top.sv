@@ -212,6 +212,14 @@ module tb_top;
   longint unsigned grant_pc_ring[Ring];
   longint alloc_grant_cycle[64];
   longint taken_blocks;
+  // Flush repair: cycle of the last good flush per thread, and what followed it
+  longint repair_flush_cycle[4] = '{-1, -1, -1, -1};
+  longint repair_grants;
+  longint latency;
+  longint repair_grants_at_two;
+  longint repair_latency_max;
+  longint repair_other_cycles;
+  longint repair_other_grants;
   longint taken_next_cycle;
   longint flush_grant_same;
   longint transfers_dropped;
@@ -618,6 +626,27 @@ module tb_top;
 
     if (flush_now.valid && !flush_now.erroneous && mon_grant_valid && mon_grant_tid == flush_now.tid)
       flush_grant_same++;
+
+    // Repair latency: the first grant of a thread after its flush, and grants of
+    // other threads in the cycle that processes the flush
+    if (mon_grant_valid && repair_flush_cycle[mon_grant_tid] >= 0 &&
+        cycle > repair_flush_cycle[mon_grant_tid]) begin
+      latency = cycle - repair_flush_cycle[mon_grant_tid];
+      if (latency < 2) fail($sformatf("thread %0d granted %0d cycle after its flush", mon_grant_tid, latency));
+      repair_grants++;
+      if (latency == 2) repair_grants_at_two++;
+      if (latency > repair_latency_max) repair_latency_max = latency;
+      repair_flush_cycle[mon_grant_tid] = -1;
+    end
+    foreach (repair_flush_cycle[t]) begin
+      if (repair_flush_cycle[t] >= 0 && cycle == repair_flush_cycle[t] + 1) begin
+        repair_other_cycles++;
+        if (mon_grant_valid && mon_grant_tid != t) repair_other_grants++;
+      end
+    end
+    // A restart during the initialization sweep waits for the sweep, so it is not measured
+    if (flush_now.valid && !flush_now.erroneous && !mon_sweep_busy)
+      repair_flush_cycle[flush_now.tid] = cycle;
 
     // Fetch model: a block of a thread flushed in this cycle is younger than the flushed one
     if (ft_valid && ft_ready) begin
@@ -1039,6 +1068,19 @@ module tb_top;
                taken_blocks, taken_next_cycle, fraction);
       if (taken_blocks < 100) fail("fewer than 100 taken blocks");
       if (taken_next_cycle != taken_blocks) fail("a block after a taken BTB hit waited a cycle");
+    end
+
+    if (repair_grants > 0) begin
+      fraction = real'(repair_grants_at_two) / real'(repair_grants);
+      $display("target4 flushes %0d, next grant two cycles after the flush %0d (fraction %0.4f), latest %0d",
+               repair_grants, repair_grants_at_two, fraction, repair_latency_max);
+      $display("target4 other threads granted in %0d of %0d flush processing cycles",
+               repair_other_grants, repair_other_cycles);
+    end
+    if ($test$plusargs("measure_repair")) begin
+      if (repair_grants < 100) fail("fewer than 100 flushes followed by a grant");
+      if (repair_grants_at_two != repair_grants)
+        fail("a thread alone with credit was not granted two cycles after its flush");
     end
 
     if (throughput_start >= 0) begin
