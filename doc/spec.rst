@@ -490,6 +490,158 @@ leaves at the end of the cycle in which its last write goes, and its
 place is free from the next cycle. A write therefore never meets a read
 of the same row, and reads never see the buffer.
 
+Tagged tables
+-------------
+
+This section fixes the design of the seven tagged tables, the folded
+histories and the override. They are not in the RTL of this release.
+When they are built, the rules marked *changes* below replace the
+current ones.
+
+Tables and entries
+~~~~~~~~~~~~~~~~~~
+
+Tables T1 to T7 use the global history lengths 5, 11, 25, 57, 127, 285
+and 640. Each holds 2,048 entries of 22 bits, two entries to a 44-bit
+row (1,024 rows). The entry with index bit 0 clear sits in row bits 21:0.
+
+=====  =====  ===============================================
+Bits   Field  Meaning
+=====  =====  ===============================================
+2:0    ctr0   3-bit counter of physical slot 0, taken at 4 or more
+5:3    ctr1   3-bit counter of physical slot 1
+7:6    u      useful counter
+19:8   tag    partial tag
+21:20  tid    thread ID
+=====  =====  ===============================================
+
+The initialization sweep writes every entry with tag 0, thread 0,
+``u`` 0 and both counters at 3 (weakly not taken).
+
+Folded histories
+~~~~~~~~~~~~~~~~
+
+With ``h[j] = ghist[head-1-j]`` the thread's history, newest first, the
+fold of width ``W`` and length ``L`` is::
+
+   F(W, L) = XOR over j = 0 .. L-1 of (h[j] << (j mod W))
+
+Each thread keeps, for every table ``i``, an index fold ``FI(11, L_i)``
+and two tag folds ``FT1(12, L_i)`` and ``FT2(11, L_i)``, 21 registers in
+all. A push of bit ``b`` updates each fold in place::
+
+   F' = rotl_W(F, 1) ^ b ^ (o << (L mod W))
+
+where ``o = h[L-1]`` is the bit that leaves the window, read from the
+buffer at ``head - L`` before the push. A block that pushes two bits
+applies this twice, the second time with ``o`` read at ``head + 1 - L``.
+The outgoing bits read in s1 are kept with the block for the override.
+
+Every fold must equal a fresh fold of its thread's history in every
+cycle. A flush repair restores ``head`` and pushes the corrected bits in
+the processing cycle ``c+1``. In ``c+2`` all 21 folds of the thread are
+recomputed from the buffer (rotate at ``head``, then fixed XOR trees),
+so the block granted in ``c+2`` hashes with repaired folds in its s1.
+
+Hashes
+~~~~~~
+
+In s1 the block's start PC, thread and pre-block folds and path give,
+for table ``i`` (1 to 7)::
+
+   idx_i = pc[15:5] ^ pc[26:16] ^ FI_i ^ rotl11(path[10:0], i-1) ^ {tid, 9'b0}
+   tag_i = pc[16:5] ^ pc[28:17] ^ FT1_i ^ {FT2_i, 1'b0}
+
+The row ``idx_i[10:1]`` of every table is read in s1.
+
+Prediction (s2)
+~~~~~~~~~~~~~~~
+
+Table ``i`` hits when the selected entry holds ``tag_i`` and the block's
+thread ID, so no entry provides for another thread. The provider is the
+hitting table with the longest history and the alternate is the next
+hitting table below it, or the bimodal counter when there is none. For
+each conditional slot of the window, on its physical slot's counters:
+
+* the provider predicts taken when its counter is 4 or more, and the
+  alternate likewise (bit 1 of the bimodal counter),
+* a provider is new when its counter is 3 or 4 and its ``u`` is 0,
+* the final direction is the alternate's when the provider is new and
+  the thread's 4-bit use-alternate counter is 8 or more, the provider's
+  otherwise, and the bimodal direction when no table hits.
+
+``CTRL.TAGE_EN`` is sampled in s1 and carried with the block. With it
+clear the final direction is the bimodal direction. The final block is
+then rebuilt from the window's slots with the final directions: the
+first taken slot ends it, as in s1.
+
+Override (s3)
+~~~~~~~~~~~~~
+
+The block is overridden when its final end offset or taken bit differs
+from the fast prediction. The override is registered at the end of s2
+and acts in s3 (cycle ``g+3`` for a block granted in ``g``):
+
+* the final block is written into the FTQ and the override counter
+  increments,
+* the thread's blocks in s1 and s2 (granted in ``g+2`` and ``g+1``) are
+  killed and return their credit,
+* the thread's ``head``, path, folds and return stack are restored from
+  the block's pre-block copy and advanced by the final block's bits, path
+  bits and call or return; the folds come from the five fold sets that s2
+  computed for each possible outcome (no bit, 0, 1, 00, 01),
+* the final next PC goes to the s0 mux, so the corrected block can be
+  granted in ``g+3``.
+
+An override therefore costs the thread two cycles. For one thread a
+repair wins over an override, and an override wins over an s1 update.
+
+Training (changes)
+~~~~~~~~~~~~~~~~~~
+
+The snapshot adds, for every table, the index, the tag and the entry as
+read, the hit vector, the provider and alternate numbers, and for each
+block slot the provider and alternate directions, the new-provider bit
+and the final direction. hc_upd keeps the last eight writes of each
+tagged table like the BTB's, keyed by the 11-bit index. For each
+conditional block slot that is resolved and inside the cut, in slot
+order and each on the entries the previous one left:
+
+#. If there is a provider and its base entry still holds ``tag_P`` and
+   the thread, its counter steps toward the outcome (0 to 7). When the
+   provider and alternate directions differed, its ``u`` steps up if the
+   provider was right and down otherwise (0 to 3), and if the provider
+   was new the thread's use-alternate counter steps up if the alternate
+   was right and down otherwise (0 to 15). A provider whose entry no
+   longer holds its tag and thread is skipped.
+#. The bimodal counter steps only when no table provided or the block
+   was predicted with ``TAGE_EN`` clear.
+#. When the final direction was wrong and the provider is below T7, the
+   tables above the provider whose base ``u`` is 0 are candidates. The
+   lowest is chosen, or the second lowest when there is one and LFSR bit
+   2 is set. The new entry gets the tag, the thread, ``u`` 0, the slot's
+   counter at 4 if taken or 3 if not, and the other counter at 3. With
+   no candidate, ``u`` steps down in every table above the provider.
+
+The LFSR advances once in u2 for every block that allocates a BTB entry
+or attempts a tagged allocation. A packet holds at most one write per
+table, masked to the changed fields (each counter, ``u``, and tag with
+thread on allocation). A buffered write to a tagged table waits while
+s1 reads the same row of that table.
+
+Aging
+~~~~~
+
+Retired conditional branches are counted while ``CTRL.AGE_EN`` is set.
+When the count reaches ``2^AGE_PERIOD`` it restarts at zero and a sweep
+starts, unless one is running. A sweep clears one ``u`` bit column, the
+high bit and the low bit in turn, in every entry: each table has its own
+row pointer, and in each cycle in which the buffer does not write that
+table and s1 does not read that row, the row is written with a mask on
+the column bit of both entries and the pointer advances. The same bit is
+cleared in the recent-row records of that row. A sweep therefore ends
+within 1,024 cycles plus the buffer's writes to the table.
+
 Initialization sweep
 --------------------
 
