@@ -18,8 +18,9 @@ specification (``interface.rst``). Numbers and field layouts are in
 
 This release contains the arbiter, the BTB, the bimodal base, the
 per-thread history buffer, the return stacks, the FTQ, training and the
-register block. The seven tagged tables, the folded histories and the
-TAGE override are described in the plan but not built. Until they are,
+register block. The seven tagged tables, the folded histories, the
+TAGE override and aging are specified in section Tagged tables but not
+built. Until they are,
 the final prediction equals the fast prediction and the ``TAGE_EN`` and
 ``AGE_EN`` control bits have no effect.
 
