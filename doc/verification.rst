@@ -201,3 +201,137 @@ Programs under ``dv/tests/cases/tb`` are written by
        Each prints ``returns <p> executed=<n> mispredicted=<m> rate=<r>``
        and needs at least 200 returns
      - Return misprediction rate
+
+Coverage
+--------
+
+``make coverage`` runs ``scripts/coverage.py``. It builds the top-level
+testbench a second time into ``build/coverage``, with Verilator's
+``--coverage-line`` and ``--coverage-user``, and runs the whole test list of
+``dv/run_tests.sh`` on that build (``COVERAGE=1`` selects it, and every test
+leaves its own data file next to its log). The data of all tests is merged
+with ``verilator_coverage`` into ``build/coverage/merged.dat``. The figures
+per file and in total, the uncovered lines and branches and the cover points
+are written to ``build/coverage/report.txt``, and annotated sources to
+``build/coverage/annotated``.
+
+Only the design is measured. ``dv/tb/coverage.vlt`` turns coverage off for
+everything under ``dv/``, so the testbench, the checkers and the model add no
+points. The unit testbenches are not part of the merge.
+
+How the figures are computed
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator gives each point a file, a line, a type (``line`` or ``branch``)
+and the range of statement lines that it stands for. We first add up the
+points of one source location over every instance of the module, so the four
+BTB ways or the FTQ RAMs count once. Then:
+
+* Branch coverage is the share of ``branch`` points with a nonzero count.
+  Verilator makes one for each arm of an ``if`` (the ``else`` arm too, where
+  the source has none), for each ``case`` item and for each arm of a ``?:``,
+  including the ones in continuous assignments.
+* Line coverage counts source lines. Every line in the statement range of a
+  ``line`` or ``branch`` point is in the total, and it is covered when at
+  least one of those points has a nonzero count.
+
+Note that Verilator puts no line point on a continuous assignment. Much of
+the datapath is written with ``assign``, and it is measured only through its
+``?:`` arms. Expression coverage (``--coverage-expr``) would reach those
+assignments, but we leave it off. In Verilator 5.052 it stops with an
+internal error on the checkers' assertion messages, and with ``dv/``
+excluded one generated C++ file was still compiling after eight minutes.
+
+``make coverage`` fails when line or branch coverage of ``rtl/`` is below
+90%, when a cover point stays at zero over the whole suite, or when a step
+could not run (a failed test, a test without a data file, a failed merge or
+a data file without RTL points).
+
+Cover points
+~~~~~~~~~~~~
+
+Every ``need_*`` check of the testbench also prints ``cover <name> <count>``
+in every test, whether or not that test sets a minimum. The script adds the
+counts up over the suite and lists, for each cover point, the total, the
+number of tests that reached it and the largest count of a single test. For
+example, ``need_slot1`` is reached by 22 tests while only ``slot1_flush``
+requires it. Counts of the kind ``need_depth`` or ``need_occupancy`` are
+maxima per test, so only their largest value means anything.
+
+Exclusions
+~~~~~~~~~~
+
+Excluded code is placed between ``/* verilator coverage_off */`` and
+``/* verilator coverage_on */`` with its reason written above it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Code
+     - Reason
+   * - ``hc_regs.v``
+     - Function ``counter_offset``
+     - It is called only to set each counter's ``OFFSET`` localparam, so it
+       never runs in simulation
+   * - ``hc_ghr.v``
+     - Repair push patterns ``3'b010`` and ``3'b110``
+     - A block holds slot 1 only behind a not-taken conditional slot 0 at a
+       lower offset, so slot 1 below the flush offset never comes without
+       slot 0
+
+Tests added for coverage
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The trace programs are all smaller than 1 KB, so every thread's windows
+fell into separate BTB sets and no entry was ever held in ways 1 to 3. The
+program ``btbsets`` has a taken jump in five windows 8 KB apart (at
+``0x10020`` and every ``0x2000`` up to ``0x18020``). The thread ID flips set
+bits 9:8, so four threads running it put five entries into each of four sets
+and keep replacing them. ``swapjump`` has a jump at offset 2 of its loop
+window, and ``swapcond`` has a never-taken ``blt`` at the same address.
+After a program switch from one to the other, the stale jump slot
+mispredicts as not taken and training rewrites only its type and RVC bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Code reached
+   * - ``btb_sets``
+     - ``btbsets`` on four threads with holds, bit-exact. At least 20 grants
+       that hit each of ways 1, 2 and 3 in the BTB shadow, and 20 training
+       allocations into a full set
+     - BTB ways 1 to 3, victim choice, window way in ``hc_upd_pkt``
+   * - ``kind_rewrite``
+     - ``swapjump`` then ``swapcond`` on threads 0 and 1. At least two BTB
+       writes whose mask holds only one slot's type and RVC bits
+     - Type rewrite in ``hc_upd_pkt``
+   * - ``ram_seed``
+     - The ``four_thread_b`` traces (1,000 lines) with ``+ram_seed``, which
+       changes the power-up contents of every RAM
+     - Seed plusarg of ``hc_ram_1r1w``
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Covered
+     - Total
+     - Share
+   * - Lines
+     - 570
+     - 570
+     - 100%
+   * - Branches
+     - 274
+     - 274
+     - 100%
+
+Before the added tests and exclusions, 15 of the 393 RTL points were never
+reached, 3 of them branches. ``make coverage`` took 1 minute 47 seconds on eight cores from a clean
+build, and close to four minutes while other builds shared the machine.

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Top-level tests: builds the testbench once with Verilator and runs every test on fixed seeds.
 # Usage: dv/run_tests.sh [name filter, a grep pattern]; BUILD_DIR overrides build/tb
+# COVERAGE=1 builds with coverage and leaves one data file per test in the log folder
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -20,10 +21,15 @@ checkers=()
 if [ -f dv/checkers/hc_checkers.f ]; then
   checkers=(-f dv/checkers/hc_checkers.f)
 fi
+coverage=()
+if [ "${COVERAGE:-0}" = 1 ]; then
+  coverage=(--coverage-line --coverage-user dv/tb/coverage.vlt)
+  rm -f "$logs"/*.dat
+fi
 echo "building testbench in $build"
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --timescale 1ns/1ps -j "$jobs" \
-    --top-module tb_top -Mdir "$build/obj" -o Vtb_top \
+    --top-module tb_top -Mdir "$build/obj" -o Vtb_top "${coverage[@]}" \
     -CFLAGS "-O2 -I$root/dv/model" \
     -f rtl/hc_bpu.f "${checkers[@]}" dv/tb/hc_tb_pkg.sv dv/tb/tb_top.sv $model_sources \
     >"$logs/build.log" 2>&1; then
@@ -70,6 +76,9 @@ tests+=(
   "ras_deep_recursion|21|+prog0=$traces/ackermann +records=6000 +replay=30 +need_depth=40 +need_deep_returns=500"
   "ras_four_thread|22|+prog0=$traces/fnptr +prog1=$traces/calls +prog2=$traces/ackermann +prog3=$traces/quicksort +records=6000 $holds +need_returns=50"
   "ras_en|23|+test=ras_en +prog0=$traces/fnptr +prog1=$traces/calls +prog2=$cases/leafcall +prog3=$cases/rvcall +records=4000 $holds +need_btb_returns=200 +need_ras_differs=20"
+  "btb_sets|33|+prog0=$cases/btbsets +prog1=$cases/btbsets +prog2=$cases/btbsets +prog3=$cases/btbsets $holds +need_way1_hits=20 +need_way2_hits=20 +need_way3_hits=20 +need_btb_evictions=20"
+  "kind_rewrite|34|+prog0=$cases/swapjump +switch0=$cases/swapcond +prog1=$cases/swapjump +switch1=$cases/swapcond +need_switches=2 +need_kind_rewrites=2"
+  "ram_seed|35|$four_b +records=1000 $holds +ram_seed=977"
 )
 
 # Return misprediction rate with the stack and without it
@@ -91,7 +100,8 @@ for entry in "${tests[@]}"; do
   echo "$name" | grep -q -E "$filter" || continue
   log=$logs/$name.log
   # shellcheck disable=SC2086
-  "$build/obj/Vtb_top" +verilator+seed+"$seed" +verilator+rand+reset+2 +seed="$seed" $args >"$log" 2>&1
+  "$build/obj/Vtb_top" +verilator+seed+"$seed" +verilator+rand+reset+2 +seed="$seed" $args \
+    +verilator+coverage+file+"$logs/$name.dat" >"$log" 2>&1
   status=$?
   if [ $status -eq 0 ] && grep -q "^PASS " "$log"; then
     passed=$((passed + 1))

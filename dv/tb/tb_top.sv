@@ -148,6 +148,7 @@ module tb_top;
 
   typedef struct {
     bit         hit;
+    int         way;
     btb_entry_t entry;
     bit         pred_en;
     bit         ras_en;
@@ -232,6 +233,9 @@ module tb_top;
   longint returns_from_btb;
   longint returns_from_ras;
   longint returns_ras_differs;
+  longint grants_by_way[4];
+  longint btb_evictions;
+  longint btb_kind_rewrites;
   int     proto_errors_sent;
 
   function automatic void fail(string message);
@@ -489,6 +493,7 @@ module tb_top;
       entry = btb_shadow[set][way];
       if (entry.valid && entry.tid == 2'(tid) && entry.tag == tag) begin
         result.hit = 1;
+        result.way = way;
         result.entry = entry;
       end
     end
@@ -498,6 +503,16 @@ module tb_top;
   function automatic void btb_shadow_write();
     btb_entry_t data = mon_btb_wr_data;
     btb_entry_t mask = mon_btb_wr_mask;
+    bit         set_full = 1;
+    for (int way = 0; way < 4; way++) set_full &= btb_shadow[mon_btb_wr_row][way].valid;
+
+    // Training writes that replace a valid entry, or rewrite only a slot's type and RVC bits
+    if (!mon_sweep_busy && $countones(mon_btb_wr_en) == 1) begin
+      if (&mask && set_full) btb_evictions++;
+      if (mask.slots[0] == 31'h03C0_0000 && mask.slots[1] == 0) btb_kind_rewrites++;
+      if (mask.slots[1] == 31'h03C0_0000 && mask.slots[0] == 0) btb_kind_rewrites++;
+    end
+
     for (int way = 0; way < 4; way++)
       if (mon_btb_wr_en[way])
         btb_shadow[mon_btb_wr_row][way] = (btb_shadow[mon_btb_wr_row][way] & ~mask) | (data & mask);
@@ -582,6 +597,7 @@ module tb_top;
       grant_tid_ring[ring_index] = mon_grant_tid;
       grant_pc_ring[ring_index] = mon_grant_pc;
       grant_lookup_ring[ring_index] = btb_lookup(int'(mon_grant_tid), mon_grant_pc);
+      if (grant_lookup_ring[ring_index].hit) grants_by_way[grant_lookup_ring[ring_index].way]++;
     end
     if (mon_alloc_valid) begin
       check_model(hcm_alloc(int'(mon_alloc_tid), int'(mon_alloc_handle)), "allocation");
@@ -830,6 +846,11 @@ module tb_top;
     apb_read(12'h00C, value);
     if (!value[0]) fail("STATUS.SWEEP_BUSY clear right after reset");
 
+    // High word before any low read: nothing is latched yet, so the live word returns
+    apb_write(12'h184, 32'h0000_00A5);
+    apb_expect(12'h184, 32'h0000_00A5, "DROPPED high word before any low read");
+    apb_write(12'h184, 32'h0000_0000);
+
     // Reset values
     apb_expect(12'h000, 32'h4843_4250, "ID");
     apb_expect(12'h004, 32'h0000_000F, "CTRL reset value");
@@ -986,6 +1007,7 @@ module tb_top;
   function automatic void require(string plusarg, longint seen, string what);
     int needed = plusarg_int(plusarg, -1);
     $display("%s: %0d", what, seen);
+    $display("cover %s %0d", plusarg, seen);
     if (needed >= 0 && seen < needed) fail($sformatf("%s: %0d, at least %0d required", what, seen, needed));
   endfunction
 
@@ -1060,6 +1082,11 @@ module tb_top;
     require("need_switches", backend.program_switches, "program switches");
     require("need_occupancy", occupancy_max, "largest FTQ occupancy");
     require("need_errors", proto_errors_sent, "erroneous transactions sent");
+    require("need_way1_hits", grants_by_way[1], "grants that hit BTB way 1");
+    require("need_way2_hits", grants_by_way[2], "grants that hit BTB way 2");
+    require("need_way3_hits", grants_by_way[3], "grants that hit BTB way 3");
+    require("need_btb_evictions", btb_evictions, "BTB allocations into a full set");
+    require("need_kind_rewrites", btb_kind_rewrites, "BTB slots with only type and RVC rewritten");
     report_returns();
 
     if ($test$plusargs("measure_bubbles")) begin

@@ -70,10 +70,14 @@ module hc_ghr (
         repair_count = 2'd1;
         repair_bits  = {2'b00, repair_slot_taken[0]};
       end
+      // Slot 1 of a block sits behind a not-taken conditional slot 0 at a lower offset,
+      // so it never counts without slot 0, here or in 3'b110.
+      /* verilator coverage_off */
       3'b010: begin
         repair_count = 2'd1;
         repair_bits  = {2'b00, repair_slot_taken[1]};
       end
+      /* verilator coverage_on */
       3'b011: begin
         repair_count = 2'd2;
         repair_bits  = {1'b0, repair_slot_taken[1], repair_slot_taken[0]};
@@ -86,10 +90,13 @@ module hc_ghr (
         repair_count = 2'd2;
         repair_bits  = {1'b0, repair_taken, repair_slot_taken[0]};
       end
+      // Slot 1 without slot 0, unreachable as above
+      /* verilator coverage_off */
       3'b110: begin
         repair_count = 2'd2;
         repair_bits  = {1'b0, repair_taken, repair_slot_taken[1]};
       end
+      /* verilator coverage_on */
       3'b111: begin
         repair_count = 2'd3;
         repair_bits  = {repair_taken, repair_slot_taken[1], repair_slot_taken[0]};

@@ -55,6 +55,8 @@ module hc_regs (
   localparam integer AGE_PERIOD_W = 5;
   localparam [11:0] HIGH_WORD = 12'h004;
 
+  // Called only to set each counter's OFFSET localparam, so it never runs in simulation
+  /* verilator coverage_off */
   function [11:0] counter_offset;
     input integer number;
     integer step;
@@ -78,6 +80,7 @@ module hc_regs (
       endcase
     end
   endfunction
+  /* verilator coverage_on */
 
   function automatic [WORD_W-1:0] merge_bytes;
     input [WORD_W-1:0] old_word;

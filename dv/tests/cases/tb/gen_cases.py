@@ -346,6 +346,52 @@ def leafcall(p):
     exit_sequence(p)
 
 
+def btbsets(p):
+    # Taken jumps in five windows 8 KB apart. Four threads running it put five entries in
+    # each of four BTB sets, because the thread ID flips set bits 9:8
+    p.label("start")
+    p.op(4, "addi", "a0", "zero", 300)
+    p.align(32)
+    p.label("loop")
+    p.op(2, "c.addi", "a1", 1)
+    p.op(4, "jal", "zero", "hop1")
+    for hop in range(1, 4):
+        p.pad_to(p.labels["loop"] + hop * 0x2000)
+        p.label(f"hop{hop}")
+        p.op(4, "jal", "zero", f"hop{hop + 1}")
+    p.pad_to(p.labels["loop"] + 0x8000)
+    p.label("hop4")
+    p.op(2, "c.addi", "a0", -1)
+    p.op(2, "c.beqz", "a0", "done")
+    p.op(4, "jal", "zero", "loop")
+    exit_sequence(p)
+
+
+def swap_loop(p, taken):
+    p.label("start")
+    p.op(4, "addi", "a0", "zero", 200)
+    p.align(32)
+    p.label("loop")
+    p.op(2, "c.addi", "a0", -1)
+    if taken:
+        p.op(4, "jal", "zero", "next")
+    else:
+        p.op(4, "blt", "zero", "zero", "next")
+    p.label("next")
+    p.op(2, "c.bnez", "a0", "loop")
+    exit_sequence(p)
+
+
+def swapjump(p):
+    # Jump to the next instruction at offset 2 of the loop window
+    swap_loop(p, True)
+
+
+def swapcond(p):
+    # Same layout with a never-taken conditional branch in place of the jump
+    swap_loop(p, False)
+
+
 CASES = [
     (bringup, "bringup", "counted loop, call, 4-byte return and a straddling instruction"),
     (hotloop, "hotloop", "one-window loop with a compressed backward branch"),
@@ -353,6 +399,9 @@ CASES = [
     (twocond, "twocond", "two conditional branches in one window, the second data dependent"),
     (rvcall, "rvcall", "c.jalr and jalr calls, c.jr and jalr returns, c.jr indirect jumps"),
     (leafcall, "leafcall", "calls to leaves that return at once, a t0-linked call, calls at offset 15"),
+    (btbsets, "btbsets", "jumps in five windows 8 KB apart, five BTB entries per set with four threads"),
+    (swapjump, "swapjump", "loop with a jump at offset 2, the BTB history for swapcond"),
+    (swapcond, "swapcond", "swapjump with a never-taken branch in place of the jump"),
 ]
 
 
