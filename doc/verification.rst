@@ -335,3 +335,145 @@ Results
 Before the added tests and exclusions, 15 of the 393 RTL points were never
 reached, 3 of them branches. ``make coverage`` took 1 minute 47 seconds on eight cores from a clean
 build, and close to four minutes while other builds shared the machine.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys jobs in ``formal/``. Each job wraps
+one unit in a harness (``formal/fv_<unit>.sv``) that drives its inputs
+freely, constrains them to what the rest of the block can present, and
+checks the unit with immediate assertions. Most properties are proved
+unbounded by k-induction. The harnesses read the unit's internal state
+by hierarchical name where the induction needs it, so a proof holds
+from any state that the assertions allow and not only from reset. Each
+job also has a cover task that shows the harness can reach the case it
+was written for. The target stops on any task that ends as failed,
+unknown, timed out or in error.
+
+The same properties run in simulation as concurrent assertions in
+``dv/checkers/hc_chk_proofs.sv``, bound into ``hc_ghr``, ``hc_ras``,
+``hc_upd_wbuf``, ``hc_arb`` and ``hc_ftq``, so every top-level test
+checks them in real traffic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Properties
+     - Engine
+     - Depth
+     - Run time
+   * - ``arb``
+     - A grant goes only to a thread that is active, out of the sweep, not
+       being repaired and within the credit rule, and some thread is
+       granted whenever one is eligible. A thread that stays eligible is
+       granted within four cycles.
+     - smtbmc yices
+     - unbounded (induction, 3)
+     - 7 s
+   * - ``wbuf``
+     - The buffer never holds more than four packets. Every BTB and
+       bimodal write is a pending write of the oldest accepted packet,
+       with its row, way, data and mask. No write meets an s0 read of its
+       row. Each accepted write goes out exactly once (the buffer agrees
+       with a reference queue that only the observed writes drain). A
+       pending write of the oldest packet goes in every cycle in which
+       its row is not read, and four cycles without reads or enqueues
+       empty the buffer.
+     - smtbmc yices
+     - unbounded (induction, 2)
+     - 40 s
+   * - ``ghr``
+     - Every cycle, head, path and the history buffer of every thread
+       equal the specification's result of the cycle before: a repair
+       restores the checkpoint and pushes the slot and flush bits, a
+       restart clears the thread, and otherwise the s1 block pushes. A
+       repair wins over an s1 push of its thread. After a repair the bits
+       just below head are the pushed bits, newest at ``head-1``.
+     - smtbmc bitwuzla
+     - unbounded (induction, 2)
+     - 1 min 13 s
+   * - ``ras``
+     - Every cycle, each thread's pointer and 16 entries equal the
+       specification's result of the cycle before (push, pop, repair
+       with its own push or pop, restart). The top register equals the
+       entry at the pointer in every cycle, and after a repair it equals
+       the repaired top.
+     - smtbmc bitwuzla
+     - unbounded (induction, 2)
+     - 23 s
+   * - ``ftq``
+     - Under the credit rule the usage of all threads together stays at or
+       below 64 and that of each thread at or below 32, so the block in s3
+       always finds a free entry, and the entry it takes is free. Each
+       thread's count equals tail minus head, and every ring position
+       from head to tail names an allocated entry of that thread at that
+       position, fetched exactly when it lies before the fetch position.
+       Every allocated entry is found in its thread's ring, so the free
+       bitmap and the rings agree. The presented block is the one at its
+       thread's fetch position, and an allocation goes to the tail. A
+       retire that trains takes the entry at its thread's head and never
+       one that the same cycle's flush discards, and an entry trains at
+       most once per allocation.
+     - smtbmc bitwuzla
+     - bounded, 12 cycles
+     - 3 min 43 s
+
+Run times are for one job alone on an eight-core machine with other
+builds running. The whole target took 5 min 31 s, and ``make formal-<job>``
+runs a single job.
+
+Each job was also run once against a copy of its unit with one injected
+fault, to see that it can fail. None of these copies passed.
+
+========  ===============================================  ===================================
+Job       Fault                                            Result
+========  ===============================================  ===================================
+``arb``   Pool compare accepts 65 reserved entries         Assertion fails at step 2
+``wbuf``  Bimodal write ignores the s0 row                 Induction fails (no-conflict rule)
+``ghr``   s1 push wins over a repair of its thread         Induction fails (newest bits)
+``ras``   s1 operation not suppressed by a repair          Induction fails (top register)
+``ftq``   Any live block of a thread may retire            Assertion fails at step 9
+========  ===============================================  ===================================
+
+What the harnesses leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The history buffer is compared at one bit per cycle, picked by a free
+input (``probe``), and the return stacks at one entry per cycle. Because
+the input is free, a wrong bit anywhere is found, and the induction stays
+small. The ``ghr`` harness assumes that an s1 block pushes at most two
+bits and that two checkpointed slots have rising offsets. The ``ras``
+harness assumes that at most one s1 slot is taken. Both take the
+checkpoint fields as free inputs, so they prove the units for any
+checkpoint and not only the one the FTQ stores.
+
+The ``wbuf`` harness enqueues the way ``hc_upd`` does, only packets with
+a write and only when the buffer holds fewer than four. Its progress
+property is about the oldest packet and does not bound how long reads can
+keep a row busy.
+
+The ``arb`` harness assumes that the FTQ reports at most 32 entries per
+thread, which the ``ftq`` job checks to its depth and ``hc_chk_ftq_rings``
+checks in every test. The s1 to s3 stages are free
+inputs, so the credit rule is checked for any mix of blocks in flight.
+The next PC is not checked.
+
+The ``ftq`` harness replaces the RAM wrapper with a module that drops
+writes and reads zero (``formal/hc_ram_1r1w.sv``), because no ordering
+state depends on the payload, checkpoint, snapshot or flush record
+data. The checkpoint is free only in its slot valid and offset fields,
+which set the resolved bits and the cut. The flush type, compressed flag,
+direction, redirect PC and the retire count are tied to zero. Resolve,
+flush and retire handles, threads and kinds are free, so protocol
+errors are part of the proof. The s1 to s3 stages are modelled in the
+harness, where a block granted under the credit rule is killed by a
+repair of its thread, and no thread is granted before the ports open.
+
+The ``ftq`` job is bounded. Twelve cycles after reset allow at most
+seven allocations, so the full queue and ring wrap are not reached here.
+The same assertions as a k-induction did not finish within ten minutes
+with yices or bitwuzla at induction lengths 1 and 3. The full-queue case
+is covered in simulation, where ``hc_chk_ftq_rings`` checks the ring
+and bitmap invariants in every cycle of every test, including
+``pool_full``, which fills all 64 entries.

@@ -5,3 +5,4 @@ dv/checkers/hc_chk_ready.sv
 dv/checkers/hc_chk_tables.sv
 dv/checkers/hc_chk_train.sv
 dv/checkers/hc_checkers_bind.sv
+dv/checkers/hc_chk_proofs.sv

@@ -1,0 +1,121 @@
+// Arbiter grants against the eligibility and credit rules, and the round-robin bound
+module fv_arb (
+    input logic clk,
+
+    input logic        sweep_busy,
+    input logic [27:0] thread_entries,
+    input logic        valid_s1,
+    input logic [ 1:0] tid_s1,
+    input logic [47:1] next_pc_s1,
+    input logic        valid_s2,
+    input logic [ 1:0] tid_s2,
+    input logic        valid_s3,
+    input logic [ 1:0] tid_s3,
+    input logic        repair_valid,
+    input logic [ 1:0] repair_tid,
+    input logic [ 1:0] repair_kind,
+    input logic [47:1] repair_pc
+);
+
+  `include "hc_params.vh"
+
+  logic rst_n = 1'b0;
+  always_ff @(posedge clk) rst_n <= 1'b1;
+
+  // The FTQ never holds more than 32 entries of one thread.
+  always_comb begin
+    for (int t = 0; t < 4; t++) assume (thread_entries[7*t+:7] <= 7'd32);
+  end
+
+  logic        grant_valid_s0;
+  logic [ 1:0] grant_tid_s0;
+  logic [47:1] grant_pc_s0;
+
+  hc_arb u_arb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sweep_busy    (sweep_busy),
+      .thread_entries(thread_entries),
+      .valid_s1      (valid_s1),
+      .tid_s1        (tid_s1),
+      .next_pc_s1    (next_pc_s1),
+      .valid_s2      (valid_s2),
+      .tid_s2        (tid_s2),
+      .valid_s3      (valid_s3),
+      .tid_s3        (tid_s3),
+      .repair_valid  (repair_valid),
+      .repair_tid    (repair_tid),
+      .repair_kind   (repair_kind),
+      .repair_pc     (repair_pc),
+      .grant_valid_s0(grant_valid_s0),
+      .grant_tid_s0  (grant_tid_s0),
+      .grant_pc_s0   (grant_pc_s0)
+  );
+
+  // Active threads, from restarts
+  logic [3:0] active;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) active <= '0;
+    else if (repair_valid && repair_kind == HC_FLUSH_RESTART) active[repair_tid] <= 1'b1;
+  end
+
+  // Usage and the credit rule
+  logic [7:0] usage     [4];
+  logic [7:0] reserved  [4];
+  logic [3:0] credit_ok;
+  logic [3:0] eligible;
+
+  always_comb begin
+    for (int t = 0; t < 4; t++) begin
+      usage[t] = 8'(thread_entries[7*t+:7]) + 8'(valid_s1 && tid_s1 == t) +
+                 8'(valid_s2 && tid_s2 == t) + 8'(valid_s3 && tid_s3 == t);
+      reserved[t] = usage[t] < 8'd8 ? 8'd8 : usage[t];
+    end
+    for (int t = 0; t < 4; t++) begin
+      logic [9:0] total;
+      total = 10'(usage[t] + 8'd1 < 8'd8 ? 8'd8 : usage[t] + 8'd1);
+      for (int u = 0; u < 4; u++) begin
+        if (u != t) total = total + 10'(reserved[u]);
+      end
+      credit_ok[t] = usage[t] < 8'd32 && total <= 10'd64;
+      eligible[t]  = active[t] && !sweep_busy && !(repair_valid && repair_tid == t) && credit_ok[t];
+    end
+  end
+
+  // Grants
+  always_comb begin
+    if (rst_n) begin
+      assert (active == u_arb.active);
+      assert (grant_valid_s0 == |eligible);
+      if (grant_valid_s0) assert (eligible[grant_tid_s0]);
+    end
+  end
+
+  // Starvation bound
+  // A thread waits while it is eligible and another one is granted. Round
+  // robin brings the grant at least one thread closer each time, so the wait
+  // plus the distance from the last grant never exceeds four.
+  logic [2:0] waited[4];
+
+  genvar t;
+  generate
+    for (t = 0; t < 4; t = t + 1) begin : g_thread
+      wire       granted = grant_valid_s0 && grant_tid_s0 == t;
+      wire [1:0] gap = 2'(t) - u_arb.last_tid;
+      wire [2:0] distance = gap == 2'd0 ? 3'd4 : 3'(gap);
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || !eligible[t] || granted) waited[t] <= '0;
+        else if (waited[t] != 3'd7) waited[t] <= waited[t] + 3'd1;
+      end
+
+      always_comb begin
+        if (rst_n && eligible[t] && waited[t] == 3'd3) assert (granted);
+        if (rst_n && waited[t] != 3'd0) assert (waited[t] + distance <= 3'd4);
+        if (rst_n) cover (waited[t] == 3'd3 && granted);
+      end
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,22 @@
+[tasks]
+prove
+cover
+
+[options]
+timeout 1800
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I . hc_upd_wbuf.v fv_wbuf.sv --top fv_wbuf
+prep -top fv_wbuf
+
+[files]
+hc_params.vh ../rtl/include/hc_params.vh
+hc_upd_wbuf.v ../rtl/core/hc_upd_wbuf.v
+fv_wbuf.sv
