@@ -851,6 +851,15 @@ module tb_top;
     apb_expect(12'h184, 32'h0000_00A5, "DROPPED high word before any low read");
     apb_write(12'h184, 32'h0000_0000);
 
+    // The latch belongs to the last counter low word read: a write to the high
+    // word and a read of another register leave it alone
+    apb_write(12'h184, 32'h0000_0011);
+    apb_read(12'h180, value);
+    apb_write(12'h184, 32'h0000_0022);
+    apb_read(12'h000, value);
+    apb_expect(12'h184, 32'h0000_0011, "DROPPED high word latched before a read of ID");
+    apb_write(12'h184, 32'h0000_0000);
+
     // Reset values
     apb_expect(12'h000, 32'h4843_4250, "ID");
     apb_expect(12'h004, 32'h0000_000F, "CTRL reset value");
