@@ -37,7 +37,10 @@ help:
 	@echo "make lint   Verilator -Wall and slang on the default and macro builds"
 	@echo "make elab   Yosys elaboration, fails on latches, loops, undriven or multiply driven nets"
 	@echo "make test   model self-test, trace replay, unit testbenches and top-level tests"
-	@echo "make ci     lint, elab and test, as run in CI"
+	@echo "make coverage RTL line and branch coverage and the cover points, report in build/coverage/report.txt"
+	@echo "make ci     lint, elab, test, coverage, formal and mutants, as run in CI"
+	@echo "make mutants one-line RTL faults against their tests, fails on a survivor not proved or waived"
+	@echo "make formal SymbiYosys proofs in formal/, fails on any failed, unknown or timed-out task"
 	@echo "make synth  ORFS synthesis on ASAP7 and slow-corner timing, report in build/syn/report.txt"
 
 lint: $(FILELIST) $(MACRO_FILELIST)
@@ -67,7 +70,39 @@ test:
 	$(call require,python3)
 	@bash scripts/run_all.sh dv/scripts/build_traces.sh:--check $(TEST_SCRIPTS)
 
-ci: lint elab test
+# Mutants
+# Every mutant is built and tested in its own copy under build/mutants.
+MUTANT_JOBS ?= $(shell nproc)
+
+.PHONY: mutants
+mutants:
+	$(call require,verilator)
+	$(call require,python3)
+	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) --timeout 900
+
+# Coverage
+.PHONY: coverage
+coverage:
+	$(call require,verilator)
+	$(call require,verilator_coverage)
+	$(call require,python3)
+	python3 scripts/coverage.py
+
+# Formal
+# Each .sby file runs all of its tasks in build/formal. sby exits non-zero on a
+# failed, unknown, timed-out or broken task, and that stops the target.
+FORMAL_JOBS = $(patsubst formal/%.sby,formal-%,$(wildcard formal/*.sby))
+
+.PHONY: formal $(FORMAL_JOBS)
+formal: $(FORMAL_JOBS)
+
+$(FORMAL_JOBS): formal-%:
+	$(call require,sby)
+	$(call require,yosys)
+	@mkdir -p build/formal
+	cd formal && TMPDIR=/tmp sby -f --prefix $(CURDIR)/build/formal/$* $*.sby
+
+ci: lint elab test coverage formal mutants
 
 # Synthesis
 # Needs FLOW_HOME pointing at the OpenROAD flow scripts, and takes minutes.

@@ -2,6 +2,7 @@
 """Draw one-line RTL mutants and run each one against its test."""
 
 import argparse
+import concurrent.futures
 import csv
 import hashlib
 import os
@@ -10,6 +11,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -17,9 +19,17 @@ TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 PAGE = os.path.join(ROOT, "doc", "mutants.rst")
 WORK = os.path.join(ROOT, "build", "mutants")
 RESULTS = os.path.join(WORK, "results.tsv")
-COLUMNS = ["id", "file", "line", "old", "new", "class", "test"]
+COLUMNS = ["id", "file", "line", "old", "new", "class", "test", "waiver"]
 TABLE_NOTE = "# Deliberate test bugs: one-line RTL faults, applied only to copies under build/mutants"
 SEED_TEXT = b"hogchoker-bpu mutant draw"
+EQUIVALENT = "equivalent"
+# A survivor believed equivalent whose proof has not finished. It is reported
+# and listed among the known issues, and it does not fail the run.
+OPEN = "open"
+HARNESSES = os.path.join(ROOT, "dv", "mutants", "eqy")
+EQY_JOBS = 4
+MAX_WAIVERS = 2
+PASSING_VERDICTS = ("killed", "equivalent", "waived")
 
 UNIT_TESTS = {
     "hc_ftq": "dv/unit/ftq/run.sh",
@@ -176,6 +186,9 @@ def candidate_lines(path):
             continue
         if re.match(r"^\s*\.\w+\s*\(", text):
             continue
+        # Loop headers only unroll, and a changed step or bound mostly fails to elaborate
+        if re.match(r"^\s*for\s*\(", text):
+            continue
         if candidate_faults(text):
             found.append((number, text))
     return found
@@ -211,18 +224,22 @@ def read_table():
     if not os.path.exists(TABLE):
         return []
     with open(TABLE, newline="") as handle:
-        rows = [line for line in handle if not line.startswith("#")]
-    return list(csv.DictReader(rows, delimiter="\t"))
+        lines = [line for line in handle if not line.startswith("#")]
+    rows = list(csv.DictReader(lines, delimiter="\t"))
+    for row in rows:
+        for key in COLUMNS:
+            row[key] = row.get(key) or ""
+    return rows
 
 
-def write_table(rows):
+def write_table(rows, results=None):
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
     with open(TABLE, "w", newline="") as handle:
         handle.write(TABLE_NOTE + "\n")
         writer = csv.DictWriter(handle, COLUMNS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
-    write_page(rows)
+    write_page(rows, results)
 
 
 def rst_literal(text):
@@ -230,23 +247,26 @@ def rst_literal(text):
     return "``" + text + "``" if text else ""
 
 
-def write_page(rows):
+def write_page(rows, results=None):
     if not os.path.exists(PAGE):
         return
+    if results is None:
+        results = read_results()
     with open(PAGE) as handle:
         page = handle.read()
     begin = ".. mutant table begin"
     end = ".. mutant table end"
     if begin not in page or end not in page:
         die(f"{PAGE} has no mutant table markers")
-    body = [begin, "", ".. list-table::", "   :header-rows: 1", "   :widths: 6 18 6 30 30 8 20", "",
+    body = [begin, "", ".. list-table::", "   :header-rows: 1", "   :widths: 5 14 5 26 26 7 17 8", "",
             "   * - Id", "     - File", "     - Line", "     - Old text", "     - New text",
-            "     - Class", "     - Test"]
+            "     - Class", "     - Test", "     - Result"]
     for row in rows:
         body.append(f"   * - {row['id']}")
-        for key in COLUMNS[1:]:
+        for key in COLUMNS[1:7]:
             value = rst_literal(row[key]) if key in ("old", "new", "test") else row[key]
             body.append(f"     - {value}")
+        body.append(f"     - {results.get(row['id'], {}).get('verdict', 'not run')}")
     body += ["", end]
     head, rest = page.split(begin, 1)
     tail = rest.split(end, 1)[1]
@@ -267,7 +287,9 @@ def command_draw(arguments):
     if arguments.control > arguments.count:
         die("--control cannot exceed --count")
     base = os.path.splitext(os.path.basename(unit))[0]
-    test = arguments.test or UNIT_TESTS.get(base)
+    # Submodules such as hc_ftq_fetch share the testbench of their parent unit
+    owners = [name for name in UNIT_TESTS if base == name or base.startswith(name + "_")]
+    test = arguments.test or (UNIT_TESTS[max(owners, key=len)] if owners else None)
     if not test:
         die(f"no unit test known for {base}, give --test")
 
@@ -310,9 +332,9 @@ def command_draw(arguments):
     write_table(rows)
 
 
-def locate(row):
-    """Line number of the row's old text now, or None if the line is gone."""
-    path = os.path.join(ROOT, row["file"])
+def locate(row, tree):
+    """Line number of the row's old text in the tree, or None if the line is gone."""
+    path = os.path.join(tree, row["file"])
     if not os.path.exists(path):
         return None
     with open(path) as handle:
@@ -320,15 +342,49 @@ def locate(row):
     number = int(row["line"])
     if number <= len(lines) and lines[number - 1].strip() == row["old"]:
         return number
+
+    # Repeated lines (reset values, for example) are matched to the nearest copy
     matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
-    return matches[0] if len(matches) == 1 else None
+    return min(matches, key=lambda found: abs(found - number)) if matches else None
 
 
-def copy_tree(target):
+def prepare_source(arguments):
+    """The tree every copy starts from, either the working tree or a commit plus overlays."""
+    source = os.path.join(WORK, "source")
+    if os.path.exists(source):
+        shutil.rmtree(source)
+    if arguments.commit is None:
+        if arguments.overlay:
+            die("--overlay only applies with --commit")
+        shutil.copytree(ROOT, source, symlinks=True,
+                        ignore=lambda folder, names: [n for n in names
+                                                      if folder == ROOT and n in (".git", "build")])
+        return source
+
+    os.makedirs(source)
+    archive = subprocess.Popen(["git", "-C", ROOT, "archive", arguments.commit], stdout=subprocess.PIPE)
+    unpack = subprocess.run(["tar", "-x", "-C", source], stdin=archive.stdout)
+    archive.stdout.close()
+    if archive.wait() != 0 or unpack.returncode != 0:
+        die(f"cannot unpack commit {arguments.commit}")
+    for path in arguments.overlay:
+        relative = os.path.relpath(os.path.abspath(path), ROOT)
+        origin = os.path.join(ROOT, relative)
+        target = os.path.join(source, relative)
+        if os.path.isdir(origin):
+            shutil.copytree(origin, target, symlinks=True, dirs_exist_ok=True)
+        elif os.path.isfile(origin):
+            os.makedirs(os.path.dirname(target), exist_ok=True)
+            shutil.copy2(origin, target)
+        else:
+            die(f"no such overlay {relative}")
+    return source
+
+
+def copy_tree(source, target):
     if os.path.exists(target):
         shutil.rmtree(target)
-    shutil.copytree(ROOT, target, symlinks=True,
-                    ignore=lambda folder, names: [n for n in names if folder == ROOT and n in (".git", "build")])
+    shutil.copytree(source, target, symlinks=True)
 
 
 def apply_fault(tree, row, number):
@@ -341,15 +397,26 @@ def apply_fault(tree, row, number):
         handle.write("\n".join(lines))
 
 
-def run_test(tree, command, timeout):
+def test_environment(tree, arguments):
     # Git lookups must not climb out of the copy into the real tree
     environment = dict(os.environ, GIT_CEILING_DIRECTORIES=os.path.dirname(tree))
+
+    # Verilator's own make reads this. The unit testbenches inline every task into
+    # one function of some 20 MB of C++, which takes minutes at -Os and seconds at -O0.
+    level = arguments.cxx_opt
+    environment["MAKEFLAGS"] = f"OPT_FAST={level} OPT_SLOW={level} OPT_GLOBAL={level}"
+    environment.pop("MFLAGS", None)
+    environment.pop("MAKELEVEL", None)
+    return environment
+
+
+def run_test(tree, command, arguments):
     started = time.time()
-    process = subprocess.Popen(command, shell=True, cwd=tree, env=environment, text=True,
-                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+    process = subprocess.Popen(command, shell=True, cwd=tree, env=test_environment(tree, arguments),
+                               text=True, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                start_new_session=True)
     try:
-        output, _ = process.communicate(timeout=timeout)
+        output, _ = process.communicate(timeout=arguments.timeout)
     except subprocess.TimeoutExpired:
         # The test's simulators run below the shell, so the whole group goes
         os.killpg(process.pid, signal.SIGKILL)
@@ -365,12 +432,12 @@ def build_failed(output, row, number):
     return bool(pattern.search(output))
 
 
-def lint_mutant(tree, row):
+def lint(tree, unit):
     result = subprocess.run(
         ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
          "-I" + os.path.join(tree, "rtl", "include"),
          "-y", os.path.join(tree, "rtl", "core"), "-y", os.path.join(tree, "rtl", "common"),
-         os.path.join(tree, row["file"])],
+         os.path.join(tree, unit)],
         cwd=tree, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     return result.returncode == 0, result.stdout
 
@@ -392,97 +459,251 @@ def write_results(results):
             writer.writerow(results[key])
 
 
-def baseline(row, timeout, checked):
-    """The unmutated copy must lint and pass the test, or no mutant of it can be judged."""
-    key = (row["file"], row["test"])
-    if key in checked:
-        return checked[key]
-    tree = os.path.join(WORK, "baseline")
-    copy_tree(tree)
-    built, lint_output = lint_mutant(tree, row)
-    if not built:
-        print(f"baseline: {row['file']} does not lint without any fault")
-        print("\n".join(lint_output.strip().split("\n")[:10]))
-        checked[key] = False
-        return False
-    status, output, _ = run_test(tree, row["test"], timeout)
-    checked[key] = status == 0
-    if status != 0:
-        print(f"baseline: '{row['test']}' fails without any fault ({status}), its mutants cannot be judged")
-        print("\n".join(output.strip().split("\n")[-10:]))
-    return checked[key]
+class Campaign:
+    def __init__(self, arguments, source):
+        self.arguments = arguments
+        self.source = source
+        self.lock = threading.Lock()
+
+    def say(self, text):
+        with self.lock:
+            print(text, flush=True)
+
+    def baseline(self, index, test, units):
+        """The unmutated copy must lint and pass the test, or no mutant under it can be judged."""
+        tree = os.path.join(WORK, f"baseline-{index}")
+        copy_tree(self.source, tree)
+        for unit in units:
+            built, output = lint(tree, unit)
+            if not built:
+                self.say(f"baseline: {unit} does not lint without any fault\n"
+                         + "\n".join(output.strip().split("\n")[:10]))
+                return False
+        status, output, seconds = run_test(tree, test, self.arguments)
+        if status != 0:
+            self.say(f"baseline: '{test}' fails without any fault ({status}), its mutants cannot be judged\n"
+                     + "\n".join(output.strip().split("\n")[-10:]))
+        else:
+            self.say(f"baseline: '{test}' passes ({seconds:.0f} s)")
+        if not self.arguments.keep:
+            shutil.rmtree(tree, ignore_errors=True)
+        return status == 0
+
+    def mutant(self, row, number):
+        tree = os.path.join(WORK, row["id"])
+        copy_tree(self.source, tree)
+        apply_fault(tree, row, number)
+        result = {"id": row["id"], "verdict": "", "seconds": "0", "test": row["test"], "note": ""}
+
+        built, output = lint(tree, row["file"])
+        if not built:
+            result.update(verdict="no-build", note="lint error")
+            self.say(f"{row['id']} no-build: lint error\n" + "\n".join(output.strip().split("\n")[:5]))
+        else:
+            status, output, seconds = run_test(tree, row["test"], self.arguments)
+            result["seconds"] = f"{seconds:.0f}"
+            if status == "timeout":
+                result.update(verdict="timeout", note=f"wall clock over {self.arguments.timeout} s, not a kill")
+            elif status != 0 and build_failed(output, row, number):
+                result.update(verdict="no-build", note="test build rejected the mutated line")
+            elif status != 0:
+                result.update(verdict="killed", note=f"exit {status}")
+            elif row["waiver"].startswith(EQUIVALENT):
+                proved, note = self.prove(row, number)
+                result.update(verdict="equivalent" if proved else "survived", note=note)
+            elif row["waiver"].startswith(OPEN):
+                result.update(verdict="open", note=row["waiver"])
+            elif row["waiver"]:
+                result.update(verdict="waived", note=row["waiver"])
+            else:
+                result["verdict"] = "survived"
+            self.say(f"{row['id']} {result['verdict']} ({seconds:.0f} s) {row['file']}:{number}")
+
+        if not self.arguments.keep:
+            shutil.rmtree(tree, ignore_errors=True)
+        return result
+
+    def prove(self, row, number):
+        return prove_row(self.source, row, number)
+
+
+def read_harness(source, identifier):
+    """The row's eqy harness, split into its directives and the eqy sections."""
+    path = os.path.join(source, os.path.relpath(HARNESSES, ROOT), identifier + ".eqy")
+    if not os.path.isfile(path):
+        return None
+    directives = {"sources": [], "refute": []}
+    with open(path) as handle:
+        body = handle.read()
+    for line in body.split("\n"):
+        match = re.match(r"^#\s*(top|sources|refute):\s*(.*)$", line)
+        if match and match.group(1) == "top":
+            directives["top"] = match.group(2).strip()
+        elif match:
+            directives[match.group(1)].append(match.group(2).strip())
+    return directives, body
+
+
+def run_eqy(folder, source, row, number, new_text, directives, body):
+    """One eqy run of the committed unit against a copy whose line reads new_text."""
+    if os.path.exists(folder):
+        shutil.rmtree(folder)
+    os.makedirs(folder)
+    unit = os.path.basename(row["file"])
+    gold = os.path.join(folder, "gold_" + unit)
+    gate = os.path.join(folder, "gate_" + unit)
+    shutil.copy2(os.path.join(source, row["file"]), gold)
+    shutil.copy2(gold, gate)
+    apply_fault(folder, {"new": new_text, "file": os.path.basename(gate)}, number)
+
+    top = directives["top"]
+    sources = " ".join(os.path.join(source, path) for path in " ".join(directives["sources"]).split())
+    include = os.path.join(source, "rtl", "include")
+    sections = []
+    for side, path in (("gold", gold), ("gate", gate)):
+        sections += [f"[{side}]", f"read_verilog -sv -DSYNTHESIS -I{include} {sources} {path}",
+                     f"hierarchy -check -top {top}", "proc", "flatten", "memory_map", "opt_clean", ""]
+    with open(os.path.join(folder, "proof.eqy"), "w") as handle:
+        handle.write("\n".join(sections) + "\n" + body)
+
+    if shutil.which("eqy") is None:
+        die("eqy is not on PATH, so no row can be proved")
+    started = time.time()
+    result = subprocess.run(["eqy", "-j", str(EQY_JOBS), "-f", "proof.eqy"], cwd=folder, text=True,
+                            env=dict(os.environ, TMPDIR="/tmp"),
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
+    proved = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+    refuted = "DONE (FAIL" in result.stdout and "Failed to prove equivalence of partition" in result.stdout
+    return proved, refuted, time.time() - started, result.stdout
+
+
+def prove_row(source, row, number):
+    """Prove the row with its harness, then check that the harness rejects each refuting line."""
+    found = read_harness(source, row["id"])
+    if found is None:
+        return False, f"no harness dv/mutants/eqy/{row['id']}.eqy"
+    directives, body = found
+    if "top" not in directives or not directives["refute"]:
+        return False, "harness names no top or no refuting line"
+
+    folder = os.path.join(WORK, f"eqy-{row['id']}")
+    proved, _, seconds, output = run_eqy(folder, source, row, number, row["new"], directives, body)
+    if not proved:
+        print(f"{row['id']}: eqy found no equivalence\n" + "\n".join(output.strip().split("\n")[-10:]))
+        return False, "eqy proof failed"
+
+    # A refuting change is written as old text ==> new text and found near the mutated line
+    for index, refute in enumerate(directives["refute"]):
+        old_text, text = (part.strip() for part in refute.split("==>", 1))
+        line = locate(dict(row, old=old_text), source)
+        if line is None:
+            return False, f"refuting line not found: {old_text}"
+        folder = os.path.join(WORK, f"eqy-{row['id']}-refute{index}")
+        _, refuted, more, output = run_eqy(folder, source, row, line, text, directives, body)
+        seconds += more
+        if not refuted:
+            print(f"{row['id']}: harness did not reject line {line}: {text}\n"
+                  + "\n".join(output.strip().split("\n")[-10:]))
+            return False, "harness cannot fail"
+    return True, f"eqy proof passed and harness refuted {len(directives['refute'])} line(s), {seconds:.0f} s"
+
+
+def command_prove(arguments):
+    rows = {row["id"]: row for row in read_table()}
+    failing = []
+    for identifier in arguments.id.split(","):
+        if identifier not in rows:
+            die(f"no mutant {identifier}")
+        row = rows[identifier]
+        number = locate(row, ROOT)
+        if number is None:
+            die(f"{identifier}: line {row['line']} of {row['file']} no longer holds its text")
+        proved, note = prove_row(ROOT, row, number)
+        print(f"{identifier} {'equivalent' if proved else 'not proved'}: {note}")
+        if not proved:
+            failing.append(identifier)
+    return 1 if failing else 0
 
 
 def command_run(arguments):
     rows = read_table()
     if not rows:
         die(f"no mutants in {os.path.relpath(TABLE, ROOT)}, draw first")
-    selected = [row for row in rows if arguments.id in (None, row["id"])]
-    if not selected:
+    wanted = set(arguments.id.split(",")) if arguments.id else None
+    selected = [row for row in rows if wanted is None or row["id"] in wanted]
+    if not selected or (wanted and len(selected) != len(wanted)):
         die(f"no mutant {arguments.id}")
+    waived = [row["id"] for row in rows if row["waiver"]
+              and not row["waiver"].startswith((EQUIVALENT, OPEN))]
+    if len(waived) > MAX_WAIVERS:
+        die(f"{len(waived)} waivers ({', '.join(waived)}), at most {MAX_WAIVERS} are allowed")
 
+    os.makedirs(WORK, exist_ok=True)
+    source = prepare_source(arguments)
+    campaign = Campaign(arguments, source)
     results = read_results()
-    checked = {}
-    removed = []
+    started = time.time()
+
+    # Find each line again in the tree under test
+    located = []
     moved = False
-    failed_checks = 0
     for row in selected:
-        number = locate(row)
+        number = locate(row, source)
         if number is None:
-            print(f"{row['id']} removed: line gone from {row['file']}")
-            removed.append(row["id"])
+            print(f"{row['id']} gone: line {row['line']} of {row['file']} no longer holds its text")
+            results[row["id"]] = {"id": row["id"], "verdict": "gone", "seconds": "0",
+                                  "test": row["test"], "note": "line no longer in the RTL"}
             continue
         if number != int(row["line"]):
             print(f"{row['id']} moved: {row['file']} line {row['line']} is now line {number}")
             row["line"] = str(number)
             moved = True
-        if not baseline(row, arguments.timeout, checked):
+        located.append((row, number))
+
+    # One baseline per test command
+    tests = sorted({row["test"] for row, _ in located})
+    units = {test: sorted({row["file"] for row, _ in located if row["test"] == test}) for test in tests}
+    with concurrent.futures.ThreadPoolExecutor(arguments.jobs) as pool:
+        passing = dict(zip(tests, pool.map(lambda pair: campaign.baseline(*pair),
+                                           [(index, test, units[test]) for index, test in enumerate(tests)])))
+
+    judged = []
+    for row, number in located:
+        if passing[row["test"]]:
+            judged.append((row, number))
+        else:
             results[row["id"]] = {"id": row["id"], "verdict": "baseline-fail", "seconds": "0",
                                   "test": row["test"], "note": "test fails without the fault"}
-            failed_checks += 1
-            continue
 
-        tree = os.path.join(WORK, row["id"])
-        copy_tree(tree)
-        apply_fault(tree, row, number)
-        built, lint_output = lint_mutant(tree, row)
-        if not built:
-            print(f"{row['id']} removed: does not build")
-            print("\n".join(lint_output.strip().split("\n")[:5]))
-            removed.append(row["id"])
-            results[row["id"]] = {"id": row["id"], "verdict": "no-build", "seconds": "0",
-                                  "test": row["test"], "note": "lint error"}
-            if not arguments.keep:
-                shutil.rmtree(tree, ignore_errors=True)
-            continue
-
-        status, output, seconds = run_test(tree, row["test"], arguments.timeout)
-        if status == "timeout":
-            verdict, note = "timeout", f"wall clock over {arguments.timeout} s, not a kill"
-        elif status != 0 and build_failed(output, row, number):
-            verdict, note = "no-build", "test build rejected the mutated line"
-            print(f"{row['id']} removed: does not build in its test")
-            removed.append(row["id"])
-        elif status != 0:
-            verdict, note = "killed", f"exit {status}"
-        else:
-            verdict, note = "survived", ""
-        results[row["id"]] = {"id": row["id"], "verdict": verdict, "seconds": f"{seconds:.0f}",
-                              "test": row["test"], "note": note}
-        print(f"{row['id']} {verdict} ({seconds:.0f} s) {row['file']}:{number}")
-        if not arguments.keep:
-            shutil.rmtree(tree, ignore_errors=True)
-        write_results(results)
-
-    if removed or moved:
-        write_table([row for row in rows if row["id"] not in removed])
+    with concurrent.futures.ThreadPoolExecutor(arguments.jobs) as pool:
+        for result in pool.map(lambda pair: campaign.mutant(*pair), judged):
+            results[result["id"]] = result
     write_results(results)
+
+    removed = [row["id"] for row in selected if results[row["id"]]["verdict"] in ("gone", "no-build")]
+    if arguments.update_table and (removed or moved):
+        write_table([row for row in rows if row["id"] not in removed], results)
+        for identifier in removed:
+            print(f"{identifier} removed from the table")
+    elif arguments.record:
+        write_page(rows, results)
+
     counts = {}
     for row in selected:
-        verdict = results.get(row["id"], {}).get("verdict", "removed")
+        verdict = results[row["id"]]["verdict"]
         counts[verdict] = counts.get(verdict, 0) + 1
-    print(" ".join(f"{key}={value}" for key, value in sorted(counts.items())))
-    return 1 if failed_checks else 0
+    print(" ".join(f"{key}={value}" for key, value in sorted(counts.items()))
+          + f" in {time.time() - started:.0f} s with {arguments.jobs} jobs")
+
+    failing = [row["id"] for row in selected
+               if results[row["id"]]["verdict"] not in PASSING_VERDICTS + (OPEN,)]
+    still_open = [row["id"] for row in selected if results[row["id"]]["verdict"] == OPEN]
+    if still_open:
+        print("open, listed as known issues: " + " ".join(still_open))
+    if failing:
+        print("not killed, proved or waived: " + " ".join(failing))
+        return 1
+    return 0
 
 
 def main():
@@ -496,14 +717,29 @@ def main():
     draw.add_argument("--test", help="test command, run from the repository root")
 
     run = commands.add_parser("run", help="apply each mutant to a copy and run its test")
-    run.add_argument("--id")
-    run.add_argument("--timeout", type=int, default=1800, help="wall-clock limit in seconds")
-    run.add_argument("--keep", action="store_true", help="keep the mutated copy")
+    run.add_argument("--id", help="one mutant or a comma-separated list, all by default")
+    run.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="mutants run at once")
+    run.add_argument("--timeout", type=int, default=1800, help="wall-clock limit per test in seconds")
+    run.add_argument("--cxx-opt", default="-O0", help="C++ optimization of the Verilator builds")
+    run.add_argument("--commit", help="copy this commit instead of the working tree")
+    run.add_argument("--overlay", action="append", default=[],
+                     help="working-tree file or folder copied over the commit, repeatable")
+    run.add_argument("--update-table", action="store_true",
+                     help="drop rows that do not build or whose line is gone, and renumber moved lines")
+    run.add_argument("--record", action="store_true", help="write the verdicts into the documentation table")
+    run.add_argument("--keep", action="store_true", help="keep the copies")
+
+    prove = commands.add_parser("prove", help="run the eqy harness of rows marked equivalent")
+    prove.add_argument("--id", required=True, help="one mutant or a comma-separated list")
 
     arguments = parser.parse_args()
+    if arguments.command == "prove":
+        return command_prove(arguments)
     if arguments.command == "draw":
         command_draw(arguments)
         return 0
+    if arguments.jobs < 1:
+        die("--jobs must be at least 1")
     return command_run(arguments)
 
 

@@ -31,5 +31,6 @@ for entry in "$@"; do
   total_failed=$((total_failed + failed))
 done
 
-echo "$total_passed passed, $total_failed failed"
+mkdir -p build
+echo "$total_passed passed, $total_failed failed" | tee build/test_totals.txt
 [ "$total_failed" -eq 0 ]

@@ -6,7 +6,7 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 build=${BUILD_DIR:-$root/build/upd}
 mkdir -p "$build"
 
-tests="loop reuse alloc slots full conflict sweep"
+tests="loop reuse alloc slots equal full conflict sweep"
 seeds="1 2 3 4 5 6 7 8"
 passed=0
 failed=0

@@ -1006,6 +1006,35 @@ module tb_hc_upd;
                 "unstorable and not-taken records write nothing");
   endtask
 
+  // Equal slot offsets: an insert must replace slot 1
+  task automatic test_equal();
+    bit [47:0] pc = 48'h0000_0500_0200;
+    bit [76:0] entry = make_entry(
+        3,
+        pc,
+        make_slot(
+            4'd6, HC_TYPE_JUMP, 0, 2'b00, 20'h00240
+        ),
+        make_slot(
+            4'd6, HC_TYPE_COND, 0, 2'b00, 20'h00180)
+    );
+    bit [138:0] snap = make_snap(1, 2'd1, 4'b0010, entry, 4'b0101, 2'b00, 2'b01, pc);
+
+    finish_sweep();
+    clear_logs();
+    train_q.push_back(with_record(
+                      make_train(3, snap), HC_FLUSH_MISPREDICT, 4'd3, HC_TYPE_JUMP, 0, 1,
+                      {pc[47:21], 21'h0500}));
+    drain();
+    expect_true(btb_log.size() == 1, "insert beside equal offsets writes once");
+    if (btb_log.size() > 0) begin
+      expect_true(btb_log[0].en == 4'b0010 && btb_log[0].mask == (77'h7FFFFFFF << 31),
+                  "insert replaces slot 1 when both slots hold one offset");
+      expect_true(btb_log[0].data[61] && btb_log[0].data[60:57] == 4'd3,
+                  "inserted slot holds the record offset");
+    end
+  endtask
+
   // Buffer full: blocked rows fill it, later packets drop and leave no record
   function automatic train_t stale_rewrite(bit [47:0] window, bit [1:0] way);
     bit [76:0] e = make_entry(0, window, 31'b0, make_slot(4'd8, HC_TYPE_JUMP, 0, 2'b00, 20'h00010));
@@ -1391,6 +1420,7 @@ module tb_hc_upd;
       "reuse":    test_reuse();
       "alloc":    test_alloc();
       "slots":    test_slots();
+      "equal":    test_equal();
       "full":     test_full();
       "conflict": test_conflict();
       "sweep":    test_sweep();
