@@ -16,13 +16,11 @@ Everything seen at the ports and registers is in the interface
 specification (``interface.rst``). Numbers and field layouts are in
 ``rtl/include/hc_params.vh``.
 
-This release contains the arbiter, the BTB, the bimodal base, the
-per-thread history buffer, the return stacks, the FTQ, training and the
-register block. The seven tagged tables, the folded histories, the
-TAGE override and aging are specified in section Tagged tables but not
-built. Until they are,
-the final prediction equals the fast prediction and the ``TAGE_EN`` and
-``AGE_EN`` control bits have no effect.
+The design has the arbiter, the BTB, the bimodal base, the per-thread
+history buffer, the return stacks, the FTQ, training and the register
+block, described first, and the seven tagged tables with their folded
+histories, the TAGE override and aging, described in section Tagged
+tables.
 
 Terms
 -----
@@ -95,11 +93,15 @@ thread is eligible in cycle ``x`` when all of the following hold:
 
 Among eligible threads the arbiter grants round robin, starting after
 the thread granted last (thread 0 first after reset). A thread that
-stays eligible is granted within four cycles.
+stays eligible is granted within four cycles. In a cycle that follows
+four blocked cycles of the write buffer or the aging sweep (section
+Tagged tables, Write buffer) no thread is granted and the round robin
+does not move.
 
 The next PC of a thread is taken, in priority order, from a flush being
-processed for it, from the s1 fast prediction of its block granted in
-the previous cycle, and from the held value.
+processed for it, from an override in s3 of its block, from the s1 fast
+prediction of its block granted in the previous cycle, and from the held
+value.
 
 Credit
 ~~~~~~
@@ -254,7 +256,8 @@ Checkpoint    ``head``, ``path``, start PC, both slots'      s3            flush
               direction
 Snapshot      BTB hit, hit way, valid bits of the four       s3            retire
               ways, hit entry (77 bits), bimodal entry,
-              physical slot of each block slot
+              physical slot of each block slot, and the
+              tagged part (section Tagged tables)
 Flush record  kind, offset, type, compressed flag, taken,    flush         retire
               redirect PC
 ============  =============================================  ============  =================
@@ -375,8 +378,9 @@ u3     c+3      The packet is enqueued into the write buffer, or dropped
                 if the buffer holds four packets at the start of the cycle.
 =====  =======  ==========================================================
 
-A packet holds at most one BTB write and one bimodal write. A packet
-with no write is not enqueued, is not a drop and is not counted.
+A packet holds at most one BTB write, one bimodal write and one write
+per tagged table. A packet with no write is not enqueued, is not a drop
+and is not counted.
 
 Recent rows
 ~~~~~~~~~~~
@@ -486,18 +490,23 @@ Write buffer
 The buffer is a FIFO of four packets. Only the oldest packet issues
 writes. In each cycle after its enqueue cycle, each of its remaining
 writes goes to its table unless the prediction in s0 reads the same row
-of that table in that cycle (for the BTB, the same set). The packet
+of that table in that cycle (for the BTB, the same set; for a tagged
+table the s1 read, section Tagged tables). The packet
 leaves at the end of the cycle in which its last write goes, and its
 place is free from the next cycle. A write therefore never meets a read
-of the same row, and reads never see the buffer.
+of the same row, and reads never see the buffer. The wait for a read is
+bounded as described in section Tagged tables, Write buffer (tagged
+tables), which applies to the BTB and bimodal writes too.
 
 Tagged tables
 -------------
 
-This section fixes the design of the seven tagged tables, the folded
-histories and the override. They are not in the RTL of this release.
-When they are built, the rules marked *changes* below replace the
-current ones.
+Seven tagged tables T1 to T7 sit above the bimodal base. Each is looked
+up with its own length of global history, and the longest one that
+holds the block's tag and thread gives the direction of the block's
+conditional slots. The fast prediction of s1 uses the bimodal base only,
+so when the tagged tables disagree with it the block is corrected in s3
+and the thread loses two cycles.
 
 Tables and entries
 ~~~~~~~~~~~~~~~~~~
@@ -517,7 +526,11 @@ Bits   Field  Meaning
 =====  =====  ===============================================
 
 The initialization sweep writes every entry with tag 0, thread 0,
-``u`` 0 and both counters at 3 (weakly not taken).
+``u`` 0 and both counters at 3 (weakly not taken), so every row reads
+``0x0000_06C0_001B`` after it.
+
+Each thread also has a 4-bit use-alternate counter, reset to 8. It is
+held by the training unit and read by the prediction in s2.
 
 Folded histories
 ~~~~~~~~~~~~~~~~
@@ -536,16 +549,20 @@ all. A push of bit ``b`` updates each fold in place::
 where ``o = h[L-1]`` is the bit that leaves the window, read from the
 buffer at ``head - L`` before the push. A block that pushes two bits
 applies this twice, the second time with ``o`` read at ``head + 1 - L``.
-The outgoing bits read in s1 are kept with the block for the override.
+The s1 block reads its 14 outgoing bits and keeps them, with its
+pre-block folds, until s3, so that an override can recompute the folds
+without reading the buffer.
 
-Every fold must equal a fresh fold of its thread's history in every
-cycle. A flush repair restores ``head`` and pushes the corrected bits in
-the processing cycle ``c+1``. In ``c+2`` all 21 folds of the thread are
-recomputed from the buffer (rotate at ``head``, then fixed XOR trees),
-so the block granted in ``c+2`` hashes with repaired folds in its s1.
+Every fold equals a fresh fold of its thread's history at the start of
+every cycle, except in the cycle after a flush repair of the thread. A
+flush presented in ``c`` restores ``head`` and pushes the corrected bits
+in its processing cycle ``c+1``. In ``c+2`` all 21 folds of the thread
+are recomputed from the buffer (rotate at ``head``, then fixed XOR
+trees), so the block granted in ``c+2`` hashes with repaired folds in
+its s1. A restart flush clears the folds with the buffer.
 
-Hashes
-~~~~~~
+Hashes and read (s1)
+~~~~~~~~~~~~~~~~~~~~
 
 In s1 the block's start PC, thread and pre-block folds and path give,
 for table ``i`` (1 to 7)::
@@ -553,7 +570,11 @@ for table ``i`` (1 to 7)::
    idx_i = pc[15:5] ^ pc[26:16] ^ FI_i ^ rotl11(path[10:0], i-1) ^ {tid, 9'b0}
    tag_i = pc[16:5] ^ pc[28:17] ^ FT1_i ^ {FT2_i, 1'b0}
 
-The row ``idx_i[10:1]`` of every table is read in s1.
+Row ``idx_i[10:1]`` of every table is read whenever a block is in s1,
+including a block that is killed in that cycle. The entry is the half of
+the row that ``idx_i[0]`` selects. A table write never meets this read
+on the same row (Write buffer), so the read returns the table as written
+up to the end of the grant cycle.
 
 Prediction (s2)
 ~~~~~~~~~~~~~~~
@@ -561,94 +582,173 @@ Prediction (s2)
 Table ``i`` hits when the selected entry holds ``tag_i`` and the block's
 thread ID, so no entry provides for another thread. The provider is the
 hitting table with the longest history and the alternate is the next
-hitting table below it, or the bimodal counter when there is none. For
-each conditional slot of the window, on its physical slot's counters:
+hitting table below it, or the bimodal base when there is none.
+
+The window slots of the block are the slots in the window as defined for
+s1 (valid, at or after the start offset, in offset order, slot 1 dropped
+on an equal offset), before the block is cut at its end. For each
+conditional window slot, on the counters of its physical slot:
 
 * the provider predicts taken when its counter is 4 or more, and the
-  alternate likewise (bit 1 of the bimodal counter),
-* a provider is new when its counter is 3 or 4 and its ``u`` is 0,
+  alternate likewise (for the bimodal base, bit 1 of the slot's 2-bit
+  counter),
+* a provider is *new* when its counter is 3 or 4 and its ``u`` is 0,
 * the final direction is the alternate's when the provider is new and
-  the thread's 4-bit use-alternate counter is 8 or more, the provider's
-  otherwise, and the bimodal direction when no table hits.
+  the thread's use-alternate counter, read in s2, is 8 or more. It is
+  the provider's otherwise, and the bimodal direction when no table
+  hits.
 
 ``CTRL.TAGE_EN`` is sampled in s1 and carried with the block. With it
-clear the final direction is the bimodal direction. The final block is
-then rebuilt from the window's slots with the final directions: the
-first taken slot ends it, as in s1.
+clear the final direction is the bimodal direction. Non-conditional
+slots are always taken. A block without a BTB hit, or predicted with
+``PRED_EN`` clear, has no window slots and its final block is its fast
+block.
+
+The final block is rebuilt from the window slots with the final
+directions, exactly as in s1: the first taken slot ends it with its
+target as the next PC (a return with ``RAS_EN`` set takes the same
+return-stack top that s1 used), and without a taken slot the block ends
+at offset 15 with the next window as its next PC. The slots of the final
+block are the window slots up to its end offset. The payload,
+checkpoint and snapshot written into the FTQ describe the final block.
+
+The block is *overridden* when the final end offset or taken bit differs
+from the fast prediction. The final block and the override flag are
+registered at the end of s2.
 
 Override (s3)
 ~~~~~~~~~~~~~
 
-The block is overridden when its final end offset or taken bit differs
-from the fast prediction. The override is registered at the end of s2
-and acts in s3 (cycle ``g+3`` for a block granted in ``g``):
+An overridden block acts in s3 (cycle ``g+3`` for a block granted in
+``g``), unless a flush repair of its thread is processed in that cycle,
+in which case the block is killed like any other:
 
-* the final block is written into the FTQ and the override counter
+* the final block is written into the FTQ and the ``OVERRIDES`` counter
   increments,
 * the thread's blocks in s1 and s2 (granted in ``g+2`` and ``g+1``) are
-  killed and return their credit,
-* the thread's ``head``, path, folds and return stack are restored from
-  the block's pre-block copy and advanced by the final block's bits, path
-  bits and call or return; the folds come from the five fold sets that s2
-  computed for each possible outcome (no bit, 0, 1, 00, 01),
-* the final next PC goes to the s0 mux, so the corrected block can be
-  granted in ``g+3``.
+  killed and return their credit. Their history push and return-stack
+  operation in s1 do not happen, because the override wins over them,
+* the thread's ``head``, ``path`` and folds are restored to the block's
+  pre-block values and advanced by the final block's history bits and
+  path bits, with the outgoing bits kept from s1,
+* the return stack is restored from the checkpoint (pointer, and the top
+  value written back) and the final block's call or return is applied
+  as in s1,
+* the final next PC becomes the thread's next PC, and the thread can be
+  granted with it in ``g+3``.
 
 An override therefore costs the thread two cycles. For one thread a
 repair wins over an override, and an override wins over an s1 update.
+An override and a repair of different threads in one cycle both act.
 
-Training (changes)
-~~~~~~~~~~~~~~~~~~
+Snapshot (tagged part)
+~~~~~~~~~~~~~~~~~~~~~~
 
-The snapshot adds, for every table, the index, the tag and the entry as
-read, the hit vector, the provider and alternate numbers, and for each
-block slot the provider and alternate directions, the new-provider bit
-and the final direction. hc_upd keeps the last eight writes of each
-tagged table like the BTB's, keyed by the 11-bit index. For each
-conditional block slot that is resolved and inside the cut, in slot
-order and each on the entries the previous one left:
+The snapshot adds, for every table, the index ``idx_i``, the tag
+``tag_i`` and the entry as read, and for the block the ``TAGE_EN`` bit,
+the hit vector, the provider number (0 for none) and the alternate
+number (0 for the bimodal base). For each block slot it adds the
+provider and alternate directions, the new-provider bit and the final
+direction, all zero for a slot that is not conditional. Field positions
+are in the include file (``HC_SN_*``).
 
-#. If there is a provider and its base entry still holds ``tag_P`` and
-   the thread, its counter steps toward the outcome (0 to 7). When the
-   provider and alternate directions differed, its ``u`` steps up if the
-   provider was right and down otherwise (0 to 3), and if the provider
-   was new the thread's use-alternate counter steps up if the alternate
-   was right and down otherwise (0 to 15). A provider whose entry no
-   longer holds its tag and thread is skipped.
-#. The bimodal counter steps only when no table provided or the block
-   was predicted with ``TAGE_EN`` clear.
-#. When the final direction was wrong and the provider is below T7, the
-   tables above the provider whose base ``u`` is 0 are candidates. The
-   lowest is chosen, or the second lowest when there is one and LFSR bit
-   2 is set. The new entry gets the tag, the thread, ``u`` 0, the slot's
-   counter at 4 if taken or 3 if not, and the other counter at 3. With
-   no candidate, ``u`` steps down in every table above the provider.
+Training (tagged tables)
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-The LFSR advances once in u2 for every block that allocates a BTB entry
-or attempts a tagged allocation. A packet holds at most one write per
-table, masked to the changed fields (each counter, ``u``, and tag with
-thread on allocation). A buffered write to a tagged table waits while
-s1 reads the same row of that table.
+A block whose snapshot has ``TAGE_EN`` clear trains the BTB and the
+bimodal base only, as in section Training. Otherwise hc_upd trains the
+tagged tables in u2. Like the BTB and bimodal, each tagged table has
+recent-row records of the last eight accepted writes, keyed by the
+11-bit index and holding the full 22-bit entry. The *base entry* of
+table ``i`` is the newest record for ``idx_i``, or else the snapshot
+entry.
+
+Each conditional block slot that is resolved and inside the cut is then
+trained, slot 0 first, and slot 1 on the entries that slot 0 left. Let
+``P`` be the provider, ``A`` the alternate, ``taken`` the slot's outcome
+and the slot's counter that of its physical slot.
+
+#. Provider. If ``P`` is not 0 and its base entry still holds ``tag_P``
+   and the thread, its counter steps toward the outcome (0 to 7). When
+   the snapshot's provider and alternate directions differ, its ``u``
+   steps up if the provider direction equals the outcome and down
+   otherwise (0 to 3), and if the provider was new the thread's
+   use-alternate counter steps up if the alternate direction equals the
+   outcome and down otherwise (0 to 15). A provider whose base entry no
+   longer holds its tag and thread changes nothing here.
+#. Bimodal. The bimodal counter steps (section Bimodal update) only when
+   ``P`` is 0.
+#. Allocation. When the final direction differs from the outcome and
+   ``P`` is below 7, the block *attempts an allocation*. The tables
+   above ``P`` whose base entry has ``u`` 0 are the candidates. The
+   lowest is chosen, or the second lowest when there is one and
+   ``lfsr[2]`` is set. The chosen entry is written whole: ``tag_i``, the
+   thread, ``u`` 0, the slot's counter at 4 if taken or 3 if not, and
+   the other counter at 3. With no candidate, ``u`` steps down in every
+   table above ``P``.
+
+The use-alternate counter is written at the end of u2, so a block in s2
+in the next cycle sees it. The LFSR of section BTB update advances once
+in u2 for a block that allocates a BTB entry or attempts a tagged
+allocation, and every choice in the block uses the value before the
+advance.
+
+A packet holds at most one write per tagged table, at row
+``idx_i[10:1]`` in the half that ``idx_i[0]`` selects. The write is
+masked to the fields that changed (each counter, ``u``), and an
+allocation writes all 22 bits of the entry. A table whose base entry
+did not change gets no write. The record pushed for it is the base
+entry with the written fields replaced.
+
+Write buffer (tagged tables)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A buffered write to a tagged table waits in any cycle in which a block
+in s1 reads the same row of that table. Otherwise the rules of section
+Write buffer apply unchanged: only the oldest packet writes, each of its
+writes goes when its row is free, and it leaves with its last write.
+
+Every wait is bounded. A cycle is *blocked* when a write of the oldest
+packet, or a write of the aging sweep, waits for a read of its row.
+After four consecutive blocked cycles the arbiter grants nothing in the
+next cycle (the request is registered). With no grant in cycle ``x``
+there is no s0 read in ``x`` and no s1 read in ``x+1``, so the waiting
+writes go by ``x+1``. The count of blocked cycles restarts after each
+such empty cycle and whenever a cycle is not blocked. A write of the
+oldest packet therefore waits at most six cycles for reads.
 
 Aging
 ~~~~~
 
-Retired conditional branches are counted while ``CTRL.AGE_EN`` is set.
-When the count reaches ``2^AGE_PERIOD`` it restarts at zero and a sweep
-starts, unless one is running. A sweep clears one ``u`` bit column, the
-high bit and the low bit in turn, in every entry: each table has its own
-row pointer, and in each cycle in which the buffer does not write that
-table and s1 does not read that row, the row is written with a mask on
-the column bit of both entries and the pointer advances. The same bit is
-cleared in the recent-row records of that row. A sweep therefore ends
-within 1,024 cycles plus the buffer's writes to the table.
+Retired conditional branches (the statistic of section Statistics) are
+counted at u2 while ``CTRL.AGE_EN`` is set. When the count reaches
+``2^AGE_PERIOD`` or more it restarts at zero and a sweep starts in the
+next cycle, unless one is running, in which case the sweep is not
+started and the count still restarts. The first sweep after reset
+clears the high ``u`` bit (bit 7 of each entry), the next one the low
+bit (bit 6), and so on in turn.
+
+Each table has its own row pointer, starting at row 0. In each cycle in
+which the buffer does not write that table and no block in s1 reads the
+pointer's row of that table, the row is written with data 0 and a mask
+on the column bit of both entries, and the pointer advances. A table is
+done after row 1,023, and the sweep ends when all seven are done. The
+write to row ``r`` of table ``i`` also clears the column bit in every
+recent-row record of table ``i`` whose index lies in row ``r`` and that
+was held at the start of that cycle. A packet computed in u2 in the
+same cycle uses the records as they were.
+
+A sweep ends within 1,024 cycles plus the cycles in which the buffer
+writes the table plus the waits for reads, and every such wait ends
+within two cycles of its fourth blocked cycle (above).
 
 Initialization sweep
 --------------------
 
 After every reset the sweep writes every row of every table, one row per
-cycle, rows 0 to 1,023: every BTB way row with all zeros (invalid), and
-bimodal rows 0 to 511 with every counter at 1 (``0x5555...``). It takes
+cycle, rows 0 to 1,023: every BTB way row with all zeros (invalid),
+bimodal rows 0 to 511 with every counter at 1 (``0x5555...``), and
+every row of the seven tagged tables with ``0x0000_06C0_001B``. It takes
 1,024 cycles and starts in the first cycle after the internal reset.
 During the sweep ``STATUS.SWEEP_BUSY`` is set, no thread is granted, the
 write buffer is empty (nothing can retire) and flushes are accepted, so a

@@ -14,7 +14,7 @@ module hc_ftq (
     input  wire [  1:0] alloc_tid_s3,
     input  wire [116:0] alloc_payload_s3,
     input  wire [143:0] alloc_ckpt_s3,
-    input  wire [138:0] alloc_snap_s3,
+    input  wire [475:0] alloc_snap_s3,
     output wire [  5:0] alloc_handle_s3,
 
     // entries held per thread, registered, for the arbiter's credit
@@ -71,7 +71,7 @@ module hc_ftq (
     output wire [  1:0] train_tid_u2,
     output wire [  5:0] train_handle_u2,
     output wire [  4:0] train_count_u2,
-    output wire [138:0] train_snap_u2,
+    output wire [475:0] train_snap_u2,
     output wire [  1:0] train_resolved_u2,
     output wire [  1:0] train_taken_u2,
     output wire         train_cut_valid_u2,

@@ -61,7 +61,7 @@ module hc_tage (
     output wire [  1:0] alloc_tid_s3,
     output wire [116:0] alloc_payload_s3,
     output wire [143:0] alloc_ckpt_s3,
-    output wire [138:0] alloc_snap_s3
+    output wire [475:0] alloc_snap_s3
 );
 
   `include "hc_params.vh"
@@ -146,6 +146,7 @@ module hc_tage (
   assign snap_s1[HC_SN_PHYS_LSB+:HC_SLOTS] = slot_phys_s1;
   assign snap_s1[HC_SN_SVALID_LSB+:HC_SLOTS] = slot_valid_s1;
   assign snap_s1[HC_SN_START_LSB+:PcWidth] = pc_s1;
+  assign snap_s1[HC_SNAP_W-1:HC_SN_TAGE_EN_BIT] = {(HC_SNAP_W - HC_SN_TAGE_EN_BIT) {1'b0}};
 
   // Kills
   // A flush being processed kills every block of its thread still in s1 to s3.

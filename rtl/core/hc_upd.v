@@ -11,7 +11,7 @@ module hc_upd (
     input wire         train_valid_u2,
     input wire [  1:0] train_tid_u2,
     input wire [  4:0] train_count_u2,
-    input wire [138:0] train_snap_u2,
+    input wire [475:0] train_snap_u2,
     input wire [  1:0] train_resolved_u2,
     input wire [  1:0] train_taken_u2,
     input wire         train_cut_valid_u2,

@@ -85,6 +85,29 @@ localparam integer HC_HIST_LEN_5    = 127;
 localparam integer HC_HIST_LEN_6    = 285;
 localparam integer HC_HIST_LEN_7    = 640;
 
+// Tagged entry layout
+localparam integer HC_TE_CTR0_LSB   = 0;
+localparam integer HC_TE_CTR1_LSB   = 3;
+localparam integer HC_TE_U_LSB      = 6;
+localparam integer HC_TE_TAG_LSB    = 8;
+localparam integer HC_TE_TID_LSB    = 20;
+localparam [21:0]  HC_TE_INIT       = 22'h00001B;
+localparam [2:0]   HC_CTR3_WEAK_NT  = 3'd3;
+localparam [2:0]   HC_CTR3_WEAK_T   = 3'd4;
+localparam integer HC_TAGE_NUM_W    = 3;   // table number, 0 for none or bimodal
+localparam integer HC_USEALT_W      = 4;
+localparam [3:0]   HC_USEALT_RESET  = 4'd8;
+
+// Folded histories, packed table by table (table i at bits (i-1)*W)
+localparam integer HC_FOLD_IDX_W    = 11;
+localparam integer HC_FOLD_TAG1_W   = 12;
+localparam integer HC_FOLD_TAG2_W   = 11;
+localparam integer HC_FOLD_IDX_LSB  = 0;
+localparam integer HC_FOLD_TAG1_LSB = 77;
+localparam integer HC_FOLD_TAG2_LSB = 161;
+localparam integer HC_FOLDS_W       = 238;
+localparam integer HC_OUTGOING_W    = 14;  // bit 2*(i-1)+k: bit leaving table i on push k
+
 // Global and path history
 localparam integer HC_GHR_BITS      = 1024;
 localparam integer HC_GHR_PTR_W     = 10;
@@ -107,6 +130,7 @@ localparam integer HC_RECENT_ROWS   = 8;
 localparam [15:0]  HC_LFSR_SEED     = 16'hACE1;
 localparam [15:0]  HC_LFSR_TAPS     = 16'hB400;
 localparam integer HC_SWEEP_ROWS    = 1024;
+localparam integer HC_WAIT_LIMIT    = 4;   // blocked cycles before an empty grant
 
 // Register map (byte addresses)
 localparam integer HC_APB_ADDR_W      = 12;
@@ -166,7 +190,18 @@ localparam integer HC_SN_BIM_LSB     = 84;
 localparam integer HC_SN_PHYS_LSB    = 88;   // bit i: physical slot of block slot i
 localparam integer HC_SN_SVALID_LSB  = 90;
 localparam integer HC_SN_START_LSB   = 92;   // start_pc[47:1]
-localparam integer HC_SNAP_W         = 139;
+localparam integer HC_SN_TAGE_EN_BIT = 139;
+localparam integer HC_SN_THIT_LSB    = 140;  // bit i-1: table i hit
+localparam integer HC_SN_PROV_LSB    = 147;  // provider number, 0 for none
+localparam integer HC_SN_ALT_LSB     = 150;  // alternate number, 0 for bimodal
+localparam integer HC_SN_PDIR_LSB    = 153;  // per block slot
+localparam integer HC_SN_ADIR_LSB    = 155;
+localparam integer HC_SN_NEWP_LSB    = 157;
+localparam integer HC_SN_FDIR_LSB    = 159;
+localparam integer HC_SN_TIDX_LSB    = 161;  // 11 bits per table
+localparam integer HC_SN_TTAG_LSB    = 238;  // 12 bits per table
+localparam integer HC_SN_TENT_LSB    = 322;  // 22 bits per table
+localparam integer HC_SNAP_W         = 476;
 
 // Flush record, written at flush and read at retire
 localparam integer HC_RC_KIND_LSB    = 0;

@@ -46,7 +46,7 @@ package ftq_ref_pkg;
     bit [1:0]   tid;
     bit [5:0]   handle;
     bit [4:0]   count;
-    bit [138:0] snap;
+    bit [475:0] snap;
     bit [1:0]   resolved;
     bit [1:0]   taken;
     bit         cut_valid;
@@ -79,7 +79,7 @@ package ftq_ref_pkg;
     longint         alloc_cycle[Entries];
     bit     [116:0] payload    [Entries];
     bit     [143:0] ckpt       [Entries];
-    bit     [138:0] snap       [Entries];
+    bit     [475:0] snap       [Entries];
     bit     [  1:0] resolved   [Entries];
     bit     [  1:0] taken      [Entries];
     bit             cut_valid  [Entries];
@@ -129,7 +129,7 @@ package ftq_ref_pkg;
     endfunction
 
     function void allocate(bit [1:0] tid, int handle, bit [116:0] payload_bits,
-                           bit [143:0] ckpt_bits, bit [138:0] snap_bits, longint cycle);
+                           bit [143:0] ckpt_bits, bit [475:0] snap_bits, longint cycle);
       held[handle]        = 1'b1;
       owner[handle]       = tid;
       fetched[handle]     = 1'b0;
