@@ -649,8 +649,9 @@ The snapshot adds, for every table, the index ``idx_i``, the tag
 the hit vector, the provider number (0 for none) and the alternate
 number (0 for the bimodal base). For each block slot it adds the
 provider and alternate directions, the new-provider bit and the final
-direction, all zero for a slot that is not conditional. Field positions
-are in the include file (``HC_SN_*``).
+direction, all zero for a slot that is not conditional. The lookup is
+recorded whatever ``TAGE_EN`` says. Field positions are in the include
+file (``HC_SN_*``).
 
 Training (tagged tables)
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -721,10 +722,11 @@ Aging
 ~~~~~
 
 Retired conditional branches (the statistic of section Statistics) are
-counted at u2 while ``CTRL.AGE_EN`` is set. When the count reaches
-``2^AGE_PERIOD`` or more it restarts at zero and a sweep starts in the
-next cycle, unless one is running, in which case the sweep is not
-started and the count still restarts. The first sweep after reset
+counted at u2 while ``CTRL.AGE_EN`` is set. The count is compared only
+when a block adds to it: if the sum reaches ``2^AGE_PERIOD`` or more,
+the count restarts at zero and a sweep starts in the next cycle, unless
+one is running in the cycle of the compare, in which case the sweep is
+not started and the count still restarts. The first sweep after reset
 clears the high ``u`` bit (bit 7 of each entry), the next one the low
 bit (bit 6), and so on in turn.
 
