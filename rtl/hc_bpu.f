@@ -4,6 +4,8 @@ rtl/common/hc_rst_sync.v
 rtl/core/hc_arb.v
 rtl/core/hc_btb_slots.v
 rtl/core/hc_btb.v
+rtl/core/hc_tage_hash.v
+rtl/core/hc_tage_pred.v
 rtl/core/hc_tage.v
 rtl/core/hc_ghr.v
 rtl/core/hc_ras.v
