@@ -234,8 +234,8 @@ module hc_tage (
   );
 
   // Tagged tables
-  // Every s1 block reads, killed or not, because training waits on these
-  // rows and must see the same reads as the reference model.
+  // A block killed in s1 still reads. This keeps the late kill off the RAM
+  // enables, and the write buffer waits on these rows all the same.
   assign tage_rd_en_s1 = valid_s1;
 
   genvar i;
