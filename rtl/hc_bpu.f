@@ -5,6 +5,8 @@ rtl/core/hc_arb.v
 rtl/core/hc_btb_slots.v
 rtl/core/hc_btb.v
 rtl/core/hc_tage.v
+rtl/core/hc_ghr_fold_push.v
+rtl/core/hc_ghr_fold_tree.v
 rtl/core/hc_ghr.v
 rtl/core/hc_ras.v
 rtl/core/hc_ftq_first_free.v

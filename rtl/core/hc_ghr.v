@@ -1,10 +1,12 @@
-// Per-thread global and path history
+// Per-thread global and path history with the folded histories of the tagged tables
 //
 // Every thread has a 1,024-bit circular history buffer in flops, a head
-// pointer and a 16-bit path history. The s1 block pushes its 0 to 2 history
-// bits at the head and may shift the path. A flush being processed rebuilds
-// the thread's state from the block's checkpoint instead, with up to three
-// pushes, and wins over an s1 push of the same thread.
+// pointer, a 16-bit path history and 21 folds. The s1 block pushes its 0 to 2
+// bits and the folds follow incrementally, using the bits that leave each
+// window. An override in s3 restores the block's pre-block state from our own
+// s2/s3 copies and applies the final bits. A flush being processed rebuilds the
+// buffer from the checkpoint, and the cycle after it refolds the thread from
+// the buffer. Per thread, a repair wins over an override, which wins over s1.
 module hc_ghr (
     input wire clk,
     input wire rst_n,
@@ -20,6 +22,19 @@ module hc_ghr (
     // pre-block state of the s1 thread, for the checkpoint
     output wire [ 9:0] head_s1,
     output wire [15:0] path_s1,
+
+    // pre-block folds of the s1 thread, for the tagged hashes
+    output wire [237:0] fold_s1,
+
+    // override in s3
+    input wire        ovr_valid_s3,
+    input wire [ 1:0] ovr_tid_s3,
+    input wire [ 9:0] ovr_head_s3,
+    input wire [15:0] ovr_path_s3,
+    input wire [ 1:0] ovr_push_count_s3,
+    input wire [ 1:0] ovr_push_bits_s3,
+    input wire        ovr_path_shift_s3,
+    input wire [ 1:0] ovr_path_bits_s3,
 
     // flush repair
     input wire        repair_valid,
@@ -39,8 +54,28 @@ module hc_ghr (
 
   `include "hc_params.vh"
 
+  // A proof runs with a small buffer and short lengths. HIST_BITS must be a
+  // power of two, and every length at least 2 and at most HIST_BITS - 4
+  // because an override relies on the window below the restored head being
+  // untouched by the two blocks behind it.
+  parameter integer HIST_BITS = HC_GHR_BITS;
+  parameter integer LEN_1 = HC_HIST_LEN_1;
+  parameter integer LEN_2 = HC_HIST_LEN_2;
+  parameter integer LEN_3 = HC_HIST_LEN_3;
+  parameter integer LEN_4 = HC_HIST_LEN_4;
+  parameter integer LEN_5 = HC_HIST_LEN_5;
+  parameter integer LEN_6 = HC_HIST_LEN_6;
+  parameter integer LEN_7 = HC_HIST_LEN_7;
+
+  localparam integer INDEX_W = $clog2(HIST_BITS);
+  localparam integer IDX_FOLDS_W = HC_TAGE_TABLES * HC_FOLD_IDX_W;
+  localparam integer TAG1_FOLDS_W = HC_TAGE_TABLES * HC_FOLD_TAG1_W;
+  localparam integer TAG2_FOLDS_W = HC_TAGE_TABLES * HC_FOLD_TAG2_W;
+
   wire [HC_GHR_PTR_W-1:0] head              [0:HC_THREADS-1];
   wire [   HC_PATH_W-1:0] path              [0:HC_THREADS-1];
+  wire [   HIST_BITS-1:0] buffer            [0:HC_THREADS-1];
+  wire [  HC_FOLDS_W-1:0] folds             [0:HC_THREADS-1];
 
   wire                    repair_restart;
   wire                    repair_mispredict;
@@ -112,40 +147,189 @@ module hc_ghr (
                             {repair_path[HC_PATH_W-3:0], repair_offset[1:0] ^ repair_window_bits} :
                             repair_path;
 
+
+  // s1 thread view
+  wire [HIST_BITS-1:0] buffer_s1 = buffer[tid_s1];
+  wire [  INDEX_W-1:0] head_index_s1 = head[tid_s1][INDEX_W-1:0];
+  wire [HC_OUTGOING_W-1:0] outgoing_s1;
+  wire [   HC_FOLDS_W-1:0] push_folds;
+
+  assign head_s1 = head[tid_s1];
+  assign path_s1 = path[tid_s1];
+  assign fold_s1 = folds[tid_s1];
+
+  // Outgoing bits of the s1 block
+  // Bit 2*(i-1)+k leaves table i on push k. Both reads sit below the head
+  // before the push, so the block's own bits never feed them.
+  genvar i;
+  genvar k;
+  generate
+    for (i = 1; i <= HC_TAGE_TABLES; i = i + 1) begin : g_outgoing
+      localparam integer LENGTH = (i == 1) ? LEN_1 : (i == 2) ? LEN_2 : (i == 3) ? LEN_3 :
+                                  (i == 4) ? LEN_4 : (i == 5) ? LEN_5 : (i == 6) ? LEN_6 : LEN_7;
+      for (k = 0; k < 2; k = k + 1) begin : g_push
+        localparam integer DISTANCE = (HIST_BITS - LENGTH + k) % HIST_BITS;
+        wire [INDEX_W-1:0] read_index = head_index_s1 + DISTANCE[INDEX_W-1:0];
+        assign outgoing_s1[2*(i-1)+k] = buffer_s1[read_index];
+      end
+    end
+  endgenerate
+
+  hc_ghr_fold_push #(
+      .LEN_1(LEN_1),
+      .LEN_2(LEN_2),
+      .LEN_3(LEN_3),
+      .LEN_4(LEN_4),
+      .LEN_5(LEN_5),
+      .LEN_6(LEN_6),
+      .LEN_7(LEN_7)
+  ) u_push_s1 (
+      .folds     (fold_s1),
+      .outgoing  (outgoing_s1),
+      .push_count(push_count_s1),
+      .push_bits (push_bits_s1),
+      .folds_next(push_folds)
+  );
+
+  // s2 and s3 copies
+  // Plain data flops. Only a live overridden block reads the s3 copy, and it
+  // wrote that copy itself two cycles earlier.
+  reg [   HC_FOLDS_W-1:0] fold_s2;
+  reg [   HC_FOLDS_W-1:0] fold_s3;
+  reg [HC_OUTGOING_W-1:0] outgoing_s2;
+  reg [HC_OUTGOING_W-1:0] outgoing_s3;
+  wire [   HC_FOLDS_W-1:0] ovr_folds;
+
+  always @(posedge clk) begin
+    fold_s2     <= fold_s1;
+    outgoing_s2 <= outgoing_s1;
+    fold_s3     <= fold_s2;
+    outgoing_s3 <= outgoing_s2;
+  end
+
+  hc_ghr_fold_push #(
+      .LEN_1(LEN_1),
+      .LEN_2(LEN_2),
+      .LEN_3(LEN_3),
+      .LEN_4(LEN_4),
+      .LEN_5(LEN_5),
+      .LEN_6(LEN_6),
+      .LEN_7(LEN_7)
+  ) u_push_s3 (
+      .folds     (fold_s3),
+      .outgoing  (outgoing_s3),
+      .push_count(ovr_push_count_s3),
+      .push_bits (ovr_push_bits_s3),
+      .folds_next(ovr_folds)
+  );
+
+  wire [HC_PATH_W-1:0] ovr_path_next = ovr_path_shift_s3 ?
+                                       {ovr_path_s3[HC_PATH_W-3:0], ovr_path_bits_s3} :
+                                       ovr_path_s3;
+
+  // Refold after a repair
+  reg refold_valid;
+  reg [1:0] refold_tid;
+  reg [HIST_BITS-1:0] recent;
+  wire [HC_FOLDS_W-1:0] refold_folds;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refold_valid <= 1'b0;
+      refold_tid   <= 2'd0;
+    end else begin
+      refold_valid <= repair_valid;
+      refold_tid   <= repair_tid;
+    end
+  end
+
+  wire [HIST_BITS-1:0] buffer_refold = buffer[refold_tid];
+  wire [INDEX_W-1:0] head_refold = head[refold_tid][INDEX_W-1:0];
+
+  // Newest bit first: recent[j] = ghist[head-1-j], the bit-reversed buffer
+  // rotated left by head.
+  integer b;
+  integer stage;
+  always @(*) begin
+    for (b = 0; b < HIST_BITS; b = b + 1) recent[b] = buffer_refold[HIST_BITS-1-b];
+    for (stage = 0; stage < INDEX_W; stage = stage + 1) begin
+      if (head_refold[stage])
+        recent = (recent << (1 << stage)) | (recent >> (HIST_BITS - (1 << stage)));
+    end
+  end
+
+  generate
+    for (i = 1; i <= HC_TAGE_TABLES; i = i + 1) begin : g_refold
+      localparam integer LENGTH = (i == 1) ? LEN_1 : (i == 2) ? LEN_2 : (i == 3) ? LEN_3 :
+                                  (i == 4) ? LEN_4 : (i == 5) ? LEN_5 : (i == 6) ? LEN_6 : LEN_7;
+
+      hc_ghr_fold_tree #(
+          .WIDTH (HC_FOLD_IDX_W),
+          .LENGTH(LENGTH)
+      ) u_idx (
+          .recent(recent[LENGTH-1:0]),
+          .fold  (refold_folds[HC_FOLD_IDX_LSB+(i-1)*HC_FOLD_IDX_W+:HC_FOLD_IDX_W])
+      );
+
+      hc_ghr_fold_tree #(
+          .WIDTH (HC_FOLD_TAG1_W),
+          .LENGTH(LENGTH)
+      ) u_tag1 (
+          .recent(recent[LENGTH-1:0]),
+          .fold  (refold_folds[HC_FOLD_TAG1_LSB+(i-1)*HC_FOLD_TAG1_W+:HC_FOLD_TAG1_W])
+      );
+
+      hc_ghr_fold_tree #(
+          .WIDTH (HC_FOLD_TAG2_W),
+          .LENGTH(LENGTH)
+      ) u_tag2 (
+          .recent(recent[LENGTH-1:0]),
+          .fold  (refold_folds[HC_FOLD_TAG2_LSB+(i-1)*HC_FOLD_TAG2_W+:HC_FOLD_TAG2_W])
+      );
+    end
+  endgenerate
+
   // Thread state
   genvar t;
   generate
     for (t = 0; t < HC_THREADS; t = t + 1) begin : g_thread
-      // Nothing reads the buffer until the folded histories of the tagged
-      // tables are built. The unit testbench checks it by hierarchical name.
-      /* verilator lint_off UNUSEDSIGNAL */
-      reg [HC_GHR_BITS-1:0] history;
-      /* verilator lint_on UNUSEDSIGNAL */
+      reg [HIST_BITS-1:0] history;
       reg [HC_GHR_PTR_W-1:0] head_reg;
       reg [HC_PATH_W-1:0] path_reg;
+      reg [IDX_FOLDS_W-1:0] fold_idx;
+      reg [TAG1_FOLDS_W-1:0] fold_tag1;
+      reg [TAG2_FOLDS_W-1:0] fold_tag2;
 
       wire repair_hit = repair_valid && (repair_tid == t);
-      wire push_hit = valid_s1 && (tid_s1 == t);
+      wire ovr_hit = ovr_valid_s3 && (ovr_tid_s3 == t) && !repair_hit;
+      wire push_hit = valid_s1 && (tid_s1 == t) && !repair_hit && !ovr_hit;
+      wire refold_hit = refold_valid && (refold_tid == t);
       wire clear = repair_hit && repair_restart;
 
-      wire [HC_GHR_PTR_W-1:0] write_ptr_0 = repair_hit ? repair_head : head_reg;
+      // Buffer writes
+      wire [HC_GHR_PTR_W-1:0] write_ptr_0 = repair_hit ? repair_head :
+                                            ovr_hit ? ovr_head_s3 : head_reg;
       wire [HC_GHR_PTR_W-1:0] write_ptr_1 = write_ptr_0 + 10'd1;
       wire [HC_GHR_PTR_W-1:0] write_ptr_2 = write_ptr_0 + 10'd2;
-      wire [1:0] write_count = repair_hit ? repair_count : push_hit ? push_count_s1 : 2'd0;
-      wire [2:0] write_bits = repair_hit ? repair_bits : {1'b0, push_bits_s1};
+      wire [1:0] write_count = repair_hit ? repair_count :
+                               ovr_hit ? ovr_push_count_s3 :
+                               push_hit ? push_count_s1 : 2'd0;
+      wire [2:0] write_bits = repair_hit ? repair_bits :
+                              ovr_hit ? {1'b0, ovr_push_bits_s3} : {1'b0, push_bits_s1};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          history <= {HC_GHR_BITS{1'b0}};
+          history <= {HIST_BITS{1'b0}};
         end else if (clear) begin
-          history <= {HC_GHR_BITS{1'b0}};
+          history <= {HIST_BITS{1'b0}};
         end else begin
-          if (write_count >= 2'd1) history[write_ptr_0] <= write_bits[0];
-          if (write_count >= 2'd2) history[write_ptr_1] <= write_bits[1];
-          if (write_count == 2'd3) history[write_ptr_2] <= write_bits[2];
+          if (write_count >= 2'd1) history[write_ptr_0[INDEX_W-1:0]] <= write_bits[0];
+          if (write_count >= 2'd2) history[write_ptr_1[INDEX_W-1:0]] <= write_bits[1];
+          if (write_count == 2'd3) history[write_ptr_2[INDEX_W-1:0]] <= write_bits[2];
         end
       end
 
+      // Head and path
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           head_reg <= {HC_GHR_PTR_W{1'b0}};
@@ -156,18 +340,44 @@ module hc_ghr (
         end else if (repair_hit) begin
           head_reg <= repair_head + {8'd0, repair_count};
           path_reg <= repair_path_next;
+        end else if (ovr_hit) begin
+          head_reg <= ovr_head_s3 + {8'd0, ovr_push_count_s3};
+          path_reg <= ovr_path_next;
         end else if (push_hit) begin
           head_reg <= head_reg + {8'd0, push_count_s1};
           if (path_shift_s1) path_reg <= {path_reg[HC_PATH_W-3:0], path_bits_s1};
         end
       end
 
-      assign head[t] = head_reg;
-      assign path[t] = path_reg;
+      // Folds
+      // A repair leaves the folds alone and the refold of the next cycle
+      // replaces them. The thread has no s1 block and no live s3 block in
+      // that cycle, so the refold never competes with a push.
+      wire [HC_FOLDS_W-1:0] folds_next = refold_hit ? refold_folds :
+                                         ovr_hit ? ovr_folds : push_folds;
+      wire fold_load = refold_hit || ovr_hit || push_hit;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fold_idx  <= {IDX_FOLDS_W{1'b0}};
+          fold_tag1 <= {TAG1_FOLDS_W{1'b0}};
+          fold_tag2 <= {TAG2_FOLDS_W{1'b0}};
+        end else if (clear) begin
+          fold_idx  <= {IDX_FOLDS_W{1'b0}};
+          fold_tag1 <= {TAG1_FOLDS_W{1'b0}};
+          fold_tag2 <= {TAG2_FOLDS_W{1'b0}};
+        end else if (!repair_hit && fold_load) begin
+          fold_idx  <= folds_next[HC_FOLD_IDX_LSB+:IDX_FOLDS_W];
+          fold_tag1 <= folds_next[HC_FOLD_TAG1_LSB+:TAG1_FOLDS_W];
+          fold_tag2 <= folds_next[HC_FOLD_TAG2_LSB+:TAG2_FOLDS_W];
+        end
+      end
+
+      assign head[t]   = head_reg;
+      assign path[t]   = path_reg;
+      assign buffer[t] = history;
+      assign folds[t]  = {fold_tag2, fold_tag1, fold_idx};
     end
   endgenerate
-
-  assign head_s1 = head[tid_s1];
-  assign path_s1 = path[tid_s1];
 
 endmodule
