@@ -7,6 +7,8 @@ rtl/core/hc_btb.v
 rtl/core/hc_tage_hash.v
 rtl/core/hc_tage_pred.v
 rtl/core/hc_tage.v
+rtl/core/hc_ghr_fold_push.v
+rtl/core/hc_ghr_fold_tree.v
 rtl/core/hc_ghr.v
 rtl/core/hc_ras.v
 rtl/core/hc_ftq_first_free.v
