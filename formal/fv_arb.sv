@@ -1,4 +1,5 @@
-// Arbiter grants against the eligibility and credit rules, and the round-robin bound
+// Arbiter grants against the eligibility, credit and stall rules, the next-PC
+// priority and the round-robin bound
 module fv_arb (
     input logic clk,
 
@@ -14,7 +15,11 @@ module fv_arb (
     input logic        repair_valid,
     input logic [ 1:0] repair_tid,
     input logic [ 1:0] repair_kind,
-    input logic [47:1] repair_pc
+    input logic [47:1] repair_pc,
+    input logic        ovr_valid_s3,
+    input logic [ 1:0] ovr_tid_s3,
+    input logic [47:1] ovr_next_pc_s3,
+    input logic        grant_stall
 );
 
   `include "hc_params.vh"
@@ -47,6 +52,10 @@ module fv_arb (
       .repair_tid    (repair_tid),
       .repair_kind   (repair_kind),
       .repair_pc     (repair_pc),
+      .ovr_valid_s3  (ovr_valid_s3),
+      .ovr_tid_s3    (ovr_tid_s3),
+      .ovr_next_pc_s3(ovr_next_pc_s3),
+      .grant_stall   (grant_stall),
       .grant_valid_s0(grant_valid_s0),
       .grant_tid_s0  (grant_tid_s0),
       .grant_pc_s0   (grant_pc_s0)
@@ -87,15 +96,60 @@ module fv_arb (
   always_comb begin
     if (rst_n) begin
       assert (active == u_arb.active);
-      assert (grant_valid_s0 == |eligible);
+      assert (grant_valid_s0 == (|eligible && !grant_stall));
       if (grant_valid_s0) assert (eligible[grant_tid_s0]);
+    end
+  end
+
+  // Round robin holds through a stall
+  logic       stalled_q;
+  logic [1:0] last_tid_q;
+
+  always_ff @(posedge clk) begin
+    stalled_q  <= rst_n && grant_stall;
+    last_tid_q <= u_arb.last_tid;
+  end
+
+  always_comb begin
+    if (rst_n && stalled_q) assert (u_arb.last_tid == last_tid_q);
+  end
+
+  // Next PC
+  // Repair, then override, then the s1 prediction, then the held value. The
+  // s1 prediction of an overridden thread is dropped.
+  logic [47:1] held[4];
+  logic [47:1] pc_expected;
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < 4; t++) begin
+      if (!rst_n) held[t] <= '0;
+      else if (repair_valid && repair_tid == t) held[t] <= repair_pc;
+      else if (ovr_valid_s3 && ovr_tid_s3 == t) held[t] <= ovr_next_pc_s3;
+      else if (valid_s1 && tid_s1 == t) held[t] <= next_pc_s1;
+    end
+  end
+
+  always_comb begin
+    if (ovr_valid_s3 && ovr_tid_s3 == grant_tid_s0) pc_expected = ovr_next_pc_s3;
+    else if (valid_s1 && tid_s1 == grant_tid_s0) pc_expected = next_pc_s1;
+    else pc_expected = held[grant_tid_s0];
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int t = 0; t < 4; t++) assert (u_arb.held_pc[t] == held[t]);
+      if (grant_valid_s0) assert (grant_pc_s0 == pc_expected);
+      cover (grant_valid_s0 && ovr_valid_s3 && ovr_tid_s3 == grant_tid_s0 && valid_s1 &&
+             tid_s1 == grant_tid_s0);
+      cover (grant_stall && |eligible);
     end
   end
 
   // Starvation bound
   // A thread waits while it is eligible and another one is granted. Round
   // robin brings the grant at least one thread closer each time, so the wait
-  // plus the distance from the last grant never exceeds four.
+  // plus the distance from the last grant never exceeds four. Stall cycles
+  // grant nothing and leave the wait as it was.
   logic [2:0] waited[4];
 
   genvar t;
@@ -107,12 +161,12 @@ module fv_arb (
 
       always_ff @(posedge clk) begin
         if (!rst_n || !eligible[t] || granted) waited[t] <= '0;
-        else if (waited[t] != 3'd7) waited[t] <= waited[t] + 3'd1;
+        else if (!grant_stall && waited[t] != 3'd7) waited[t] <= waited[t] + 3'd1;
       end
 
       always_comb begin
-        if (rst_n && eligible[t] && waited[t] == 3'd3) assert (granted);
-        if (rst_n && waited[t] != 3'd0) assert (waited[t] + distance <= 3'd4);
+        if (rst_n && eligible[t] && !grant_stall && waited[t] == 3'd3) assert (granted);
+        if (rst_n && waited[t] != 3'd0) assert (4'(waited[t]) + 4'(distance) <= 4'd4);
         if (rst_n) cover (waited[t] == 3'd3 && granted);
       end
     end

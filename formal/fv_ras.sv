@@ -1,4 +1,4 @@
-// Return stacks against the push, pop and repair rules, every cycle
+// Return stacks against the push, pop, repair and override rules, every cycle
 module fv_ras (
     input logic clk,
 
@@ -21,6 +21,16 @@ module fv_ras (
     input logic [ 3:0] repair_ras_ptr,
     input logic [47:1] repair_ras_top,
 
+    input logic        ovr_valid_s3,
+    input logic [ 1:0] ovr_tid_s3,
+    input logic [47:5] ovr_pc_s3,
+    input logic [ 3:0] ovr_end_offset_s3,
+    input logic [ 5:0] ovr_slot_type_s3,
+    input logic [ 1:0] ovr_slot_rvc_s3,
+    input logic [ 1:0] ovr_slot_taken_s3,
+    input logic [ 3:0] ovr_ras_ptr_s3,
+    input logic [47:1] ovr_ras_top_s3,
+
     // stack entry compared one cycle on
     input logic [3:0] probe
 );
@@ -30,9 +40,12 @@ module fv_ras (
   logic rst_n = 1'b0;
   always_ff @(posedge clk) rst_n <= 1'b1;
 
-  // Legal s1 blocks
+  // Legal blocks
   // The first taken slot ends the block, so a taken slot 0 leaves no slot 1.
-  always_comb assume (slot_taken_s1 != 2'b11);
+  always_comb begin
+    assume (slot_taken_s1 != 2'b11);
+    assume (ovr_slot_taken_s3 != 2'b11);
+  end
 
   logic [ 3:0] ras_ptr_s1;
   logic [47:1] ras_top_s1;
@@ -58,7 +71,16 @@ module fv_ras (
       .repair_taken   (repair_taken),
       .repair_start_pc(repair_start_pc),
       .repair_ras_ptr (repair_ras_ptr),
-      .repair_ras_top (repair_ras_top)
+      .repair_ras_top (repair_ras_top),
+      .ovr_valid_s3     (ovr_valid_s3),
+      .ovr_tid_s3       (ovr_tid_s3),
+      .ovr_pc_s3        (ovr_pc_s3),
+      .ovr_end_offset_s3(ovr_end_offset_s3),
+      .ovr_slot_type_s3 (ovr_slot_type_s3),
+      .ovr_slot_rvc_s3  (ovr_slot_rvc_s3),
+      .ovr_slot_taken_s3(ovr_slot_taken_s3),
+      .ovr_ras_ptr_s3   (ovr_ras_ptr_s3),
+      .ovr_ras_top_s3   (ovr_ras_top_s3)
   );
 
   // s1 stack operation
@@ -78,6 +100,15 @@ module fv_ras (
   wire [47:0] repair_branch_pc = {repair_start_pc, repair_offset, 1'b0};
   wire [47:0] repair_return = repair_branch_pc + (repair_rvc ? 48'd2 : 48'd4);
 
+  // Override stack operation, the s1 rule on the final block
+  wire ovr_slot = ovr_slot_taken_s3[0] ? 1'b0 : 1'b1;
+  wire [2:0] ovr_type = ovr_slot_type_s3[3*ovr_slot+:3];
+  wire ovr_taken = |ovr_slot_taken_s3;
+  wire ovr_push = ovr_taken && (ovr_type == HC_TYPE_CALL || ovr_type == HC_TYPE_INDCALL);
+  wire ovr_pop = ovr_taken && ovr_type == HC_TYPE_RET;
+  wire [47:0] ovr_branch = {ovr_pc_s3, ovr_end_offset_s3, 1'b0};
+  wire [47:0] ovr_return = ovr_branch + (ovr_slot_rvc_s3[ovr_slot] ? 48'd2 : 48'd4);
+
   logic armed = 1'b0;
   always_ff @(posedge clk) armed <= rst_n;
 
@@ -94,7 +125,8 @@ module fv_ras (
       end
 
       wire repair_hit = repair_valid && repair_tid == t;
-      wire s1_hit = valid_s1 && tid_s1 == t && !repair_hit;
+      wire ovr_hit = ovr_valid_s3 && ovr_tid_s3 == t && !repair_hit;
+      wire s1_hit = valid_s1 && tid_s1 == t && !repair_hit && !ovr_hit;
 
       // Expected state
       logic [3:0] ptr_next;
@@ -115,6 +147,15 @@ module fv_ras (
           end else if (repair_pop) begin
             ptr_next = repair_ras_ptr - 4'd1;
           end
+        end else if (ovr_hit) begin
+          stack_next[ovr_ras_ptr_s3] = ovr_ras_top_s3;
+          ptr_next = ovr_ras_ptr_s3;
+          if (ovr_push) begin
+            ptr_next = ovr_ras_ptr_s3 + 4'd1;
+            stack_next[ptr_next] = ovr_return[47:1];
+          end else if (ovr_pop) begin
+            ptr_next = ovr_ras_ptr_s3 - 4'd1;
+          end
         end else if (s1_hit && s1_push) begin
           ptr_next = ptr + 4'd1;
           stack_next[ptr_next] = s1_return[47:1];
@@ -134,7 +175,7 @@ module fv_ras (
         probe_q        <= probe;
         probe_expected <= stack_next[probe];
         top_expected   <= stack_next[ptr_next];
-        repaired_q     <= repair_hit;
+        repaired_q     <= repair_hit || ovr_hit;
       end
 
       // Top register
@@ -158,7 +199,7 @@ module fv_ras (
         end
       end
 
-      // Top after a repair
+      // Top after a repair or an override
       always_comb begin
         if (armed && repaired_q) assert (top == top_expected);
       end
@@ -166,6 +207,14 @@ module fv_ras (
       // Repair meeting an s1 call
       always_comb begin
         if (rst_n) cover (repair_hit && repair_push && valid_s1 && tid_s1 == t && s1_push);
+      end
+
+      // Override meeting an s1 call of its thread, and a repair of another
+      always_comb begin
+        if (rst_n) begin
+          cover (ovr_hit && ovr_push && valid_s1 && tid_s1 == t && s1_push);
+          cover (ovr_hit && ovr_pop && repair_valid && repair_tid != t);
+        end
       end
     end
   endgenerate

@@ -5,7 +5,8 @@
 // needs an active thread, a finished sweep, no flush being processed for the
 // thread, and FTQ credit counted over the queue and the blocks in s1 to s3.
 // The s1 fast prediction of a thread's block is bypassed straight into the
-// s0 PC, so a thread can be granted back to back across taken BTB hits.
+// s0 PC, so a thread can be granted back to back across taken BTB hits. An
+// override in s3 replaces both the bypass and the held PC of its thread.
 module hc_arb (
     input wire clk,
     input wire rst_n,
@@ -27,6 +28,14 @@ module hc_arb (
     input wire [ 1:0] repair_tid,
     input wire [ 1:0] repair_kind,
     input wire [47:1] repair_pc,
+
+    // TAGE override in s3
+    input wire        ovr_valid_s3,
+    input wire [ 1:0] ovr_tid_s3,
+    input wire [47:1] ovr_next_pc_s3,
+
+    // empty grant requested by the write buffer
+    input wire grant_stall,
 
     output wire        grant_valid_s0,
     output wire [ 1:0] grant_tid_s0,
@@ -57,6 +66,8 @@ module hc_arb (
   wire [           1:0] candidate_2;
   wire [           1:0] candidate_3;
   wire [           1:0] grant_tid;
+  wire [          47:1] early_pc      [0:HC_THREADS-1];
+  wire                  overridden_s1;
   wire                  bypass_s1;
 
   // Usage and reservation per thread
@@ -101,14 +112,16 @@ module hc_arb (
                      eligible[candidate_2] ? candidate_2 :
                      eligible[candidate_3] ? candidate_3 : last_tid;
 
-  assign grant_valid_s0 = |eligible;
+  assign grant_valid_s0 = (|eligible) && !grant_stall;
   assign grant_tid_s0 = grant_tid;
 
   // s0 PC
   // The s1 next PC arrives late in the cycle, so it meets only the last mux
-  // in front of the RAM index.
-  assign bypass_s1 = valid_s1 && (tid_s1 == grant_tid);
-  assign grant_pc_s0 = bypass_s1 ? next_pc_s1 : held_pc[grant_tid];
+  // in front of the RAM index. The override comes from s3 flops and is
+  // merged with the held PC ahead of it.
+  assign overridden_s1 = ovr_valid_s3 && (ovr_tid_s3 == tid_s1);
+  assign bypass_s1 = valid_s1 && !overridden_s1 && (tid_s1 == grant_tid);
+  assign grant_pc_s0 = bypass_s1 ? next_pc_s1 : early_pc[grant_tid];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -123,13 +136,18 @@ module hc_arb (
     for (t = 0; t < HC_THREADS; t = t + 1) begin : g_thread
       wire repair_hit = repair_valid && (repair_tid == t);
       wire restart = repair_hit && (repair_kind == HC_FLUSH_RESTART);
+      wire override_hit = ovr_valid_s3 && (ovr_tid_s3 == t);
       wire predicted = valid_s1 && (tid_s1 == t);
+
+      assign early_pc[t] = override_hit ? ovr_next_pc_s3 : held_pc[t];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           held_pc[t] <= {47{1'b0}};
         end else if (repair_hit) begin
           held_pc[t] <= repair_pc;
+        end else if (override_hit) begin
+          held_pc[t] <= ovr_next_pc_s3;
         end else if (predicted) begin
           held_pc[t] <= next_pc_s1;
         end

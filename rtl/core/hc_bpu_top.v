@@ -61,6 +61,10 @@ module hc_bpu_top (
 
   `include "hc_params.vh"
 
+  localparam integer TageRowsWidth = HC_TAGE_TABLES * HC_TAGE_ROW_W;
+  localparam integer TageDataWidth = HC_TAGE_TABLES * HC_TAGE_DATA_W;
+  localparam integer UseAltWidth = HC_THREADS * HC_USEALT_W;
+
   // Reset and ready
   wire                               rst_sync_n;
   reg                                ready;
@@ -96,6 +100,15 @@ module hc_bpu_top (
   wire [              HC_PATH_W-1:0] path_s1;
   wire [           HC_RAS_PTR_W-1:0] ras_ptr_s1;
   wire [                       47:1] ras_top_s1;
+  wire [             HC_FOLDS_W-1:0] fold_s1;
+
+  // Window slots of the s1 block
+  wire [                        1:0] win_valid_s1;
+  wire [                        7:0] win_offset_s1;
+  wire [                        5:0] win_type_s1;
+  wire [                        1:0] win_rvc_s1;
+  wire [                        1:0] win_phys_s1;
+  wire [                       93:0] win_target_s1;
 
   // s2 and s3
   wire                               valid_s2;
@@ -108,6 +121,15 @@ module hc_bpu_top (
   wire [              HC_CKPT_W-1:0] alloc_ckpt_s3;
   wire [              HC_SNAP_W-1:0] alloc_snap_s3;
   wire [           HC_FTQ_IDX_W-1:0] alloc_handle_s3;
+
+  // Override
+  wire                               ovr_valid_s3;
+  wire [                        1:0] ovr_tid_s3;
+  wire [                       47:1] ovr_next_pc_s3;
+  wire [                        1:0] ovr_push_count_s3;
+  wire [                        1:0] ovr_push_bits_s3;
+  wire                               ovr_path_shift_s3;
+  wire [                        1:0] ovr_path_bits_s3;
 
   // FTQ
   wire [HC_THREADS*HC_FTQ_CNT_W-1:0] thread_entries;
@@ -156,17 +178,25 @@ module hc_bpu_top (
   wire                               pkt_enqueue;
   wire                               pkt_drop;
 
+  // Tagged tables
+  wire                               tage_rd_en_s1;
+  wire [          TageRowsWidth-1:0] tage_rd_row_s1;
+  wire [         HC_TAGE_TABLES-1:0] tage_wr_en;
+  wire [          TageRowsWidth-1:0] tage_wr_row;
+  wire [          TageDataWidth-1:0] tage_wr_data;
+  wire [          TageDataWidth-1:0] tage_wr_mask;
+  wire [         HC_TAGE_TABLES-1:0] tage_wr_age;
+  wire                               age_busy;
+  wire [            UseAltWidth-1:0] usealt_ctr;
+  wire                               grant_stall;
+  wire                               wait_blocked;
+
   // Controls
   wire                               ctrl_pred_en;
-  wire                               ctrl_ras_en;
-
-  // The TAGE and aging enables and the aging period have no effect until the
-  // tagged tables are built.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                               ctrl_tage_en;
+  wire                               ctrl_ras_en;
   wire                               ctrl_age_en;
   wire [                        4:0] age_period;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   wire                               repair_rvc;
 
@@ -209,6 +239,19 @@ module hc_bpu_top (
   wire                               mon_pkt_enqueue;
   wire                               mon_pkt_drop;
   wire                               mon_sweep_busy;
+  wire                               mon_tage_rd_en;
+  wire [                       69:0] mon_tage_rd_row;
+  wire [                        6:0] mon_tage_wr_en;
+  wire [                       69:0] mon_tage_wr_row;
+  wire [                      307:0] mon_tage_wr_data;
+  wire [                      307:0] mon_tage_wr_mask;
+  wire [                        6:0] mon_tage_wr_age;
+  wire                               mon_age_busy;
+  wire                               mon_override_valid;
+  wire [                        1:0] mon_override_tid;
+  wire [                       15:0] mon_usealt;
+  wire                               mon_grant_stall;
+  wire                               mon_wait_blocked;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Reset and ready
@@ -247,6 +290,10 @@ module hc_bpu_top (
       .repair_tid    (repair_tid),
       .repair_kind   (repair_kind),
       .repair_pc     (repair_pc[47:1]),
+      .ovr_valid_s3  (ovr_valid_s3),
+      .ovr_tid_s3    (ovr_tid_s3),
+      .ovr_next_pc_s3(ovr_next_pc_s3),
+      .grant_stall   (grant_stall),
       .grant_valid_s0(grant_valid_s0),
       .grant_tid_s0  (grant_tid_s0),
       .grant_pc_s0   (grant_pc_s0)
@@ -288,54 +335,82 @@ module hc_bpu_top (
       .push_count_s1   (push_count_s1),
       .push_bits_s1    (push_bits_s1),
       .path_shift_s1   (path_shift_s1),
-      .path_bits_s1    (path_bits_s1)
+      .path_bits_s1    (path_bits_s1),
+      .win_valid_s1    (win_valid_s1),
+      .win_offset_s1   (win_offset_s1),
+      .win_type_s1     (win_type_s1),
+      .win_rvc_s1      (win_rvc_s1),
+      .win_phys_s1     (win_phys_s1),
+      .win_target_s1   (win_target_s1)
   );
 
-  // Bimodal base and s2 to s3
+  // Bimodal base, tagged tables and s2 to s3
   hc_tage u_tage (
-      .clk             (clk),
-      .rst_n           (rst_sync_n),
-      .grant_valid_s0  (grant_valid_s0),
-      .grant_tid_s0    (grant_tid_s0),
-      .grant_pc_s0     (grant_pc_s0[26:5]),
-      .bim_rd_en_s0    (bim_rd_en_s0),
-      .bim_rd_row_s0   (bim_rd_row_s0),
-      .bim_wr_en       (bim_wr_en),
-      .bim_wr_row      (bim_wr_row),
-      .bim_wr_data     (bim_wr_data),
-      .bim_wr_mask     (bim_wr_mask),
-      .valid_s1        (valid_s1),
-      .tid_s1          (tid_s1),
-      .pc_s1           (pc_s1),
-      .end_offset_s1   (end_offset_s1),
-      .taken_s1        (taken_s1),
-      .next_pc_s1      (next_pc_s1),
-      .slot_valid_s1   (slot_valid_s1),
-      .slot_offset_s1  (slot_offset_s1),
-      .slot_type_s1    (slot_type_s1),
-      .slot_rvc_s1     (slot_rvc_s1),
-      .slot_taken_s1   (slot_taken_s1),
-      .hit_s1          (hit_s1),
-      .hit_way_s1      (hit_way_s1),
-      .way_valid_s1    (way_valid_s1),
-      .hit_entry_s1    (hit_entry_s1),
-      .slot_phys_s1    (slot_phys_s1),
-      .bim_direction_s1(bim_direction_s1),
-      .head_s1         (head_s1),
-      .path_s1         (path_s1),
-      .ras_ptr_s1      (ras_ptr_s1),
-      .ras_top_s1      (ras_top_s1),
-      .repair_valid    (repair_valid),
-      .repair_tid      (repair_tid),
-      .valid_s2        (valid_s2),
-      .tid_s2          (tid_s2),
-      .valid_s3        (valid_s3),
-      .tid_s3          (tid_s3),
-      .alloc_valid_s3  (alloc_valid_s3),
-      .alloc_tid_s3    (alloc_tid_s3),
-      .alloc_payload_s3(alloc_payload_s3),
-      .alloc_ckpt_s3   (alloc_ckpt_s3),
-      .alloc_snap_s3   (alloc_snap_s3)
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .ctrl_tage_en     (ctrl_tage_en),
+      .grant_valid_s0   (grant_valid_s0),
+      .grant_tid_s0     (grant_tid_s0),
+      .grant_pc_s0      (grant_pc_s0[26:5]),
+      .bim_rd_en_s0     (bim_rd_en_s0),
+      .bim_rd_row_s0    (bim_rd_row_s0),
+      .bim_wr_en        (bim_wr_en),
+      .bim_wr_row       (bim_wr_row),
+      .bim_wr_data      (bim_wr_data),
+      .bim_wr_mask      (bim_wr_mask),
+      .valid_s1         (valid_s1),
+      .tid_s1           (tid_s1),
+      .pc_s1            (pc_s1),
+      .end_offset_s1    (end_offset_s1),
+      .taken_s1         (taken_s1),
+      .next_pc_s1       (next_pc_s1),
+      .slot_valid_s1    (slot_valid_s1),
+      .slot_offset_s1   (slot_offset_s1),
+      .slot_type_s1     (slot_type_s1),
+      .slot_rvc_s1      (slot_rvc_s1),
+      .slot_taken_s1    (slot_taken_s1),
+      .hit_s1           (hit_s1),
+      .hit_way_s1       (hit_way_s1),
+      .way_valid_s1     (way_valid_s1),
+      .hit_entry_s1     (hit_entry_s1),
+      .slot_phys_s1     (slot_phys_s1),
+      .bim_direction_s1 (bim_direction_s1),
+      .head_s1          (head_s1),
+      .path_s1          (path_s1),
+      .ras_ptr_s1       (ras_ptr_s1),
+      .ras_top_s1       (ras_top_s1),
+      .fold_s1          (fold_s1),
+      .win_valid_s1     (win_valid_s1),
+      .win_offset_s1    (win_offset_s1),
+      .win_type_s1      (win_type_s1),
+      .win_rvc_s1       (win_rvc_s1),
+      .win_phys_s1      (win_phys_s1),
+      .win_target_s1    (win_target_s1),
+      .tage_wr_en       (tage_wr_en),
+      .tage_wr_row      (tage_wr_row),
+      .tage_wr_data     (tage_wr_data),
+      .tage_wr_mask     (tage_wr_mask),
+      .tage_rd_en_s1    (tage_rd_en_s1),
+      .tage_rd_row_s1   (tage_rd_row_s1),
+      .usealt_ctr       (usealt_ctr),
+      .repair_valid     (repair_valid),
+      .repair_tid       (repair_tid),
+      .valid_s2         (valid_s2),
+      .tid_s2           (tid_s2),
+      .valid_s3         (valid_s3),
+      .tid_s3           (tid_s3),
+      .alloc_valid_s3   (alloc_valid_s3),
+      .alloc_tid_s3     (alloc_tid_s3),
+      .alloc_payload_s3 (alloc_payload_s3),
+      .alloc_ckpt_s3    (alloc_ckpt_s3),
+      .alloc_snap_s3    (alloc_snap_s3),
+      .ovr_valid_s3     (ovr_valid_s3),
+      .ovr_tid_s3       (ovr_tid_s3),
+      .ovr_next_pc_s3   (ovr_next_pc_s3),
+      .ovr_push_count_s3(ovr_push_count_s3),
+      .ovr_push_bits_s3 (ovr_push_bits_s3),
+      .ovr_path_shift_s3(ovr_path_shift_s3),
+      .ovr_path_bits_s3 (ovr_path_bits_s3)
   );
 
   // History
@@ -350,6 +425,7 @@ module hc_bpu_top (
       .path_bits_s1      (path_bits_s1),
       .head_s1           (head_s1),
       .path_s1           (path_s1),
+      .fold_s1           (fold_s1),
       .repair_valid      (repair_valid),
       .repair_tid        (repair_tid),
       .repair_kind       (repair_kind),
@@ -362,32 +438,49 @@ module hc_bpu_top (
       .repair_slot_valid (repair_ckpt[HC_CK_SVALID_LSB+:HC_SLOTS]),
       .repair_slot_offset(repair_ckpt[HC_CK_SOFF_LSB+:2*HC_OFFSET_W]),
       .repair_slot_type  (repair_ckpt[HC_CK_STYPE_LSB+:2*HC_TYPE_W]),
-      .repair_slot_taken (repair_ckpt[HC_CK_STAKEN_LSB+:HC_SLOTS])
+      .repair_slot_taken (repair_ckpt[HC_CK_STAKEN_LSB+:HC_SLOTS]),
+      .ovr_valid_s3      (ovr_valid_s3),
+      .ovr_tid_s3        (ovr_tid_s3),
+      .ovr_head_s3       (alloc_ckpt_s3[HC_CK_HEAD_LSB+:HC_GHR_PTR_W]),
+      .ovr_path_s3       (alloc_ckpt_s3[HC_CK_PATH_LSB+:HC_PATH_W]),
+      .ovr_push_count_s3 (ovr_push_count_s3),
+      .ovr_push_bits_s3  (ovr_push_bits_s3),
+      .ovr_path_shift_s3 (ovr_path_shift_s3),
+      .ovr_path_bits_s3  (ovr_path_bits_s3)
   );
 
   // Return stacks
   hc_ras u_ras (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .valid_s1       (valid_s1),
-      .tid_s1         (tid_s1),
-      .pc_s1          (pc_s1[47:5]),
-      .end_offset_s1  (end_offset_s1),
-      .slot_type_s1   (slot_type_s1),
-      .slot_rvc_s1    (slot_rvc_s1),
-      .slot_taken_s1  (slot_taken_s1),
-      .ras_ptr_s1     (ras_ptr_s1),
-      .ras_top_s1     (ras_top_s1),
-      .repair_valid   (repair_valid),
-      .repair_tid     (repair_tid),
-      .repair_kind    (repair_kind),
-      .repair_offset  (repair_offset),
-      .repair_type    (repair_type),
-      .repair_rvc     (repair_rvc),
-      .repair_taken   (repair_taken),
-      .repair_start_pc(repair_ckpt[HC_CK_START_LSB+4+:HC_VADDR_W-HC_WINDOW_LSB]),
-      .repair_ras_ptr (repair_ckpt[HC_CK_RASPTR_LSB+:HC_RAS_PTR_W]),
-      .repair_ras_top (repair_ckpt[HC_CK_RASTOP_LSB+:HC_VADDR_W-1])
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .valid_s1         (valid_s1),
+      .tid_s1           (tid_s1),
+      .pc_s1            (pc_s1[47:5]),
+      .end_offset_s1    (end_offset_s1),
+      .slot_type_s1     (slot_type_s1),
+      .slot_rvc_s1      (slot_rvc_s1),
+      .slot_taken_s1    (slot_taken_s1),
+      .ras_ptr_s1       (ras_ptr_s1),
+      .ras_top_s1       (ras_top_s1),
+      .repair_valid     (repair_valid),
+      .repair_tid       (repair_tid),
+      .repair_kind      (repair_kind),
+      .repair_offset    (repair_offset),
+      .repair_type      (repair_type),
+      .repair_rvc       (repair_rvc),
+      .repair_taken     (repair_taken),
+      .repair_start_pc  (repair_ckpt[HC_CK_START_LSB+4+:HC_VADDR_W-HC_WINDOW_LSB]),
+      .repair_ras_ptr   (repair_ckpt[HC_CK_RASPTR_LSB+:HC_RAS_PTR_W]),
+      .repair_ras_top   (repair_ckpt[HC_CK_RASTOP_LSB+:HC_VADDR_W-1]),
+      .ovr_valid_s3     (ovr_valid_s3),
+      .ovr_tid_s3       (ovr_tid_s3),
+      .ovr_pc_s3        (alloc_payload_s3[HC_PL_START_LSB+4+:HC_VADDR_W-HC_WINDOW_LSB]),
+      .ovr_end_offset_s3(alloc_payload_s3[HC_PL_END_LSB+:HC_OFFSET_W]),
+      .ovr_slot_type_s3 (alloc_payload_s3[HC_PL_STYPE_LSB+:2*HC_TYPE_W]),
+      .ovr_slot_rvc_s3  (alloc_ckpt_s3[HC_CK_SRVC_LSB+:HC_SLOTS]),
+      .ovr_slot_taken_s3(alloc_payload_s3[HC_PL_STAKEN_LSB+:HC_SLOTS]),
+      .ovr_ras_ptr_s3   (alloc_ckpt_s3[HC_CK_RASPTR_LSB+:HC_RAS_PTR_W]),
+      .ovr_ras_top_s3   (alloc_ckpt_s3[HC_CK_RASTOP_LSB+:HC_VADDR_W-1])
   );
 
   // Fetch-target queue
@@ -463,6 +556,8 @@ module hc_bpu_top (
   hc_upd u_upd (
       .clk                (clk),
       .rst_n              (rst_sync_n),
+      .ctrl_age_en        (ctrl_age_en),
+      .age_period         (age_period),
       .train_valid_u2     (train_valid_u2),
       .train_tid_u2       (train_tid_u2),
       .train_count_u2     (train_count_u2),
@@ -478,6 +573,8 @@ module hc_bpu_top (
       .btb_rd_row_s0      (btb_rd_row_s0),
       .bim_rd_en_s0       (bim_rd_en_s0),
       .bim_rd_row_s0      (bim_rd_row_s0),
+      .tage_rd_en_s1      (tage_rd_en_s1),
+      .tage_rd_row_s1     (tage_rd_row_s1),
       .btb_wr_en          (btb_wr_en),
       .btb_wr_row         (btb_wr_row),
       .btb_wr_data        (btb_wr_data),
@@ -486,6 +583,15 @@ module hc_bpu_top (
       .bim_wr_row         (bim_wr_row),
       .bim_wr_data        (bim_wr_data),
       .bim_wr_mask        (bim_wr_mask),
+      .tage_wr_en         (tage_wr_en),
+      .tage_wr_row        (tage_wr_row),
+      .tage_wr_data       (tage_wr_data),
+      .tage_wr_mask       (tage_wr_mask),
+      .tage_wr_age        (tage_wr_age),
+      .age_busy           (age_busy),
+      .usealt_ctr         (usealt_ctr),
+      .grant_stall        (grant_stall),
+      .wait_blocked       (wait_blocked),
       .sweep_busy         (sweep_busy),
       .stat_valid         (stat_valid),
       .stat_tid           (stat_tid),
@@ -497,7 +603,6 @@ module hc_bpu_top (
   );
 
   // Registers
-  // No override exists while the final prediction equals the fast one.
   hc_regs u_regs (
       .clk           (clk),
       .rst_n         (rst_sync_n),
@@ -527,7 +632,7 @@ module hc_bpu_top (
       .stat_cond     (stat_cond),
       .stat_misp     (stat_misp),
       .pkt_drop      (pkt_drop),
-      .override_event(1'b0)
+      .override_event(ovr_valid_s3)
   );
 
   // Observation points
@@ -552,5 +657,18 @@ module hc_bpu_top (
   assign mon_pkt_enqueue = pkt_enqueue;
   assign mon_pkt_drop = pkt_drop;
   assign mon_sweep_busy = sweep_busy;
+  assign mon_tage_rd_en = tage_rd_en_s1;
+  assign mon_tage_rd_row = tage_rd_row_s1;
+  assign mon_tage_wr_en = tage_wr_en;
+  assign mon_tage_wr_row = tage_wr_row;
+  assign mon_tage_wr_data = tage_wr_data;
+  assign mon_tage_wr_mask = tage_wr_mask;
+  assign mon_tage_wr_age = tage_wr_age;
+  assign mon_age_busy = age_busy;
+  assign mon_override_valid = ovr_valid_s3;
+  assign mon_override_tid = ovr_tid_s3;
+  assign mon_usealt = usealt_ctr;
+  assign mon_grant_stall = grant_stall;
+  assign mon_wait_blocked = wait_blocked;
 
 endmodule

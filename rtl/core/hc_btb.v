@@ -55,7 +55,15 @@ module hc_btb (
     output wire [1:0] push_count_s1,
     output wire [1:0] push_bits_s1,
     output wire       path_shift_s1,
-    output wire [1:0] path_bits_s1
+    output wire [1:0] path_bits_s1,
+
+    // window slots of the s1 block, in offset order
+    output wire [ 1:0] win_valid_s1,
+    output wire [ 7:0] win_offset_s1,
+    output wire [ 5:0] win_type_s1,
+    output wire [ 1:0] win_rvc_s1,
+    output wire [ 1:0] win_phys_s1,
+    output wire [93:0] win_target_s1
 );
 
   `include "hc_params.vh"
@@ -85,6 +93,12 @@ module hc_btb (
   wire [ 2*HC_BTB_WAYS-1:0] way_slot_phys;
   wire [ 2*HC_BTB_WAYS-1:0] way_push_count;
   wire [ 2*HC_BTB_WAYS-1:0] way_push_bits;
+  wire [ 2*HC_BTB_WAYS-1:0] way_win_valid;
+  wire [ 8*HC_BTB_WAYS-1:0] way_win_offset;
+  wire [ 6*HC_BTB_WAYS-1:0] way_win_type;
+  wire [ 2*HC_BTB_WAYS-1:0] way_win_rvc;
+  wire [ 2*HC_BTB_WAYS-1:0] way_win_phys;
+  wire [94*HC_BTB_WAYS-1:0] way_win_target;
 
   reg  [               3:0] end_offset_mux;
   reg                       taken_mux;
@@ -98,6 +112,12 @@ module hc_btb (
   reg  [               1:0] push_count_mux;
   reg  [               1:0] push_bits_mux;
   reg  [HC_BTB_ENTRY_W-1:0] hit_entry_mux;
+  reg  [               1:0] win_valid_mux;
+  reg  [               7:0] win_offset_mux;
+  reg  [               5:0] win_type_mux;
+  reg  [               1:0] win_rvc_mux;
+  reg  [               1:0] win_phys_mux;
+  reg  [              93:0] win_target_mux;
 
   // s0 read
   assign btb_rd_en_s0  = grant_valid_s0;
@@ -173,7 +193,13 @@ module hc_btb (
           .slot_taken    (way_slot_taken[2*w+:2]),
           .slot_phys     (way_slot_phys[2*w+:2]),
           .push_count    (way_push_count[2*w+:2]),
-          .push_bits     (way_push_bits[2*w+:2])
+          .push_bits     (way_push_bits[2*w+:2]),
+          .window_valid  (way_win_valid[2*w+:2]),
+          .window_offset (way_win_offset[8*w+:8]),
+          .window_type   (way_win_type[6*w+:6]),
+          .window_rvc    (way_win_rvc[2*w+:2]),
+          .window_phys   (way_win_phys[2*w+:2]),
+          .window_target (way_win_target[94*w+:94])
       );
     end
   endgenerate
@@ -242,5 +268,33 @@ module hc_btb (
   assign push_bits_s1 = push_bits_mux;
   assign path_shift_s1 = taken_mux;
   assign path_bits_s1 = end_offset_mux[1:0] ^ pc_s1[6:5];
+
+  // Window slot mux
+  // Same one-hot select as the block, so a miss or PRED_EN clear leaves the
+  // window empty.
+  integer n;
+  always @(*) begin
+    win_valid_mux  = 2'd0;
+    win_offset_mux = 8'd0;
+    win_type_mux   = 6'd0;
+    win_rvc_mux    = 2'd0;
+    win_phys_mux   = 2'd0;
+    win_target_mux = {94{1'b0}};
+    for (n = 0; n < HC_BTB_WAYS; n = n + 1) begin
+      win_valid_mux  = win_valid_mux | ({2{select_s1[n]}} & way_win_valid[2*n+:2]);
+      win_offset_mux = win_offset_mux | ({8{select_s1[n]}} & way_win_offset[8*n+:8]);
+      win_type_mux   = win_type_mux | ({6{select_s1[n]}} & way_win_type[6*n+:6]);
+      win_rvc_mux    = win_rvc_mux | ({2{select_s1[n]}} & way_win_rvc[2*n+:2]);
+      win_phys_mux   = win_phys_mux | ({2{select_s1[n]}} & way_win_phys[2*n+:2]);
+      win_target_mux = win_target_mux | ({94{select_s1[n]}} & way_win_target[94*n+:94]);
+    end
+  end
+
+  assign win_valid_s1  = win_valid_mux;
+  assign win_offset_s1 = win_offset_mux;
+  assign win_type_s1   = win_type_mux;
+  assign win_rvc_s1    = win_rvc_mux;
+  assign win_phys_s1   = win_phys_mux;
+  assign win_target_s1 = win_target_mux;
 
 endmodule

@@ -26,7 +26,15 @@ module hc_btb_slots (
     output wire [ 1:0] slot_taken,
     output wire [ 1:0] slot_phys,
     output wire [ 1:0] push_count,
-    output wire [ 1:0] push_bits
+    output wire [ 1:0] push_bits,
+
+    // window slots before the block is cut, for the final prediction
+    output wire [ 1:0] window_valid,
+    output wire [ 7:0] window_offset,
+    output wire [ 5:0] window_type,
+    output wire [ 1:0] window_rvc,
+    output wire [ 1:0] window_phys,
+    output wire [93:0] window_target
 );
 
   `include "hc_params.vh"
@@ -113,5 +121,22 @@ module hc_btb_slots (
   assign second_cond = slot_valid[1] && (slot_type[5:3] == HC_TYPE_COND);
   assign push_count = {1'b0, first_cond} + {1'b0, second_cond};
   assign push_bits = first_cond ? {slot_taken[1], slot_taken[0]} : {1'b0, slot_taken[1]};
+
+  // Window slots
+  // These leave the way for the s2 direction logic only, so they branch off
+  // the order select and add no gate to the next-PC path.
+  assign window_valid[0] = first_valid;
+  assign window_valid[1] = second_valid;
+
+  assign window_offset[3:0] = first_valid ? offset[first_phys] : 4'd0;
+  assign window_offset[7:4] = second_valid ? offset[second_phys] : 4'd0;
+  assign window_type[2:0] = first_valid ? branch_type[first_phys] : 3'd0;
+  assign window_type[5:3] = second_valid ? branch_type[second_phys] : 3'd0;
+  assign window_rvc[0] = first_valid && rvc[first_phys];
+  assign window_rvc[1] = second_valid && rvc[second_phys];
+  assign window_phys[0] = first_valid && first_phys;
+  assign window_phys[1] = second_valid && second_phys;
+  assign window_target[46:0] = first_valid ? target[first_phys] : {47{1'b0}};
+  assign window_target[93:47] = second_valid ? target[second_phys] : {47{1'b0}};
 
 endmodule

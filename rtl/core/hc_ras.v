@@ -4,9 +4,9 @@
 // a copy of the top entry in a register of its own. The BTB takes a return's
 // target from that copy, picked by the registered s1 thread, so the stack puts
 // only one more input on the target mux of the s1 to s0 loop. The s1 block
-// pushes on a taken call and pops on a taken return, and a flush being
-// processed restores the checkpointed pointer and top instead, then applies
-// the flushed branch itself.
+// pushes on a taken call and pops on a taken return. A flush being processed,
+// or a TAGE override in s3, restores the checkpointed pointer and top instead
+// and then applies the flushed branch or the final block's call or return.
 module hc_ras (
     input wire clk,
     input wire rst_n,
@@ -34,7 +34,18 @@ module hc_ras (
     input wire        repair_taken,
     input wire [47:5] repair_start_pc,
     input wire [ 3:0] repair_ras_ptr,
-    input wire [47:1] repair_ras_top
+    input wire [47:1] repair_ras_top,
+
+    // TAGE override, with the final block and its checkpoint
+    input wire        ovr_valid_s3,
+    input wire [ 1:0] ovr_tid_s3,
+    input wire [47:5] ovr_pc_s3,
+    input wire [ 3:0] ovr_end_offset_s3,
+    input wire [ 5:0] ovr_slot_type_s3,
+    input wire [ 1:0] ovr_slot_rvc_s3,
+    input wire [ 1:0] ovr_slot_taken_s3,
+    input wire [ 3:0] ovr_ras_ptr_s3,
+    input wire [47:1] ovr_ras_top_s3
 );
 
   `include "hc_params.vh"
@@ -69,6 +80,18 @@ module hc_ras (
   wire [            47:1] repair_below;
   wire [HC_RAS_PTR_W-1:0] repair_ptr_next;
   wire [            47:1] repair_top_next;
+
+  wire [   HC_TYPE_W-1:0] ovr_taken_type;
+  wire                    ovr_taken_rvc;
+  wire                    ovr_push;
+  wire                    ovr_pop;
+  wire [             4:0] ovr_low;
+  wire [            47:1] ovr_return;
+  wire [HC_RAS_PTR_W-1:0] ovr_push_ptr;
+  wire [HC_RAS_PTR_W-1:0] ovr_pop_ptr;
+  wire [            47:1] ovr_below;
+  wire [HC_RAS_PTR_W-1:0] ovr_ptr_next;
+  wire [            47:1] ovr_top_next;
 
   // s1 operation
   // Calls and returns are always taken, so the taken slot is the block's last.
@@ -112,6 +135,25 @@ module hc_ras (
                            repair_pop ? repair_pop_ptr : repair_ras_ptr;
   assign repair_top_next = repair_push ? repair_return : repair_pop ? repair_below : repair_ras_top;
 
+  // Override operation
+  // The final block comes from s3 flops, so this path is short. Its stack
+  // operation is the s1 one, applied on top of the restored pointer.
+  assign ovr_taken_type = ovr_slot_taken_s3[0] ? ovr_slot_type_s3[2:0] : ovr_slot_type_s3[5:3];
+  assign ovr_taken_rvc = ovr_slot_taken_s3[0] ? ovr_slot_rvc_s3[0] : ovr_slot_rvc_s3[1];
+  assign ovr_push = (|ovr_slot_taken_s3)
+                 && ((ovr_taken_type == HC_TYPE_CALL) || (ovr_taken_type == HC_TYPE_INDCALL));
+  assign ovr_pop = (|ovr_slot_taken_s3) && (ovr_taken_type == HC_TYPE_RET);
+
+  assign ovr_low = {1'b0, ovr_end_offset_s3} + (ovr_taken_rvc ? 5'd1 : 5'd2);
+  assign ovr_return = {ovr_pc_s3 + {{(WindowWidth - 1) {1'b0}}, ovr_low[4]}, ovr_low[3:0]};
+
+  assign ovr_push_ptr = ovr_ras_ptr_s3 + 4'd1;
+  assign ovr_pop_ptr = ovr_ras_ptr_s3 - 4'd1;
+  assign ovr_below = entry_value[{ovr_tid_s3, ovr_pop_ptr}];
+
+  assign ovr_ptr_next = ovr_push ? ovr_push_ptr : ovr_pop ? ovr_pop_ptr : ovr_ras_ptr_s3;
+  assign ovr_top_next = ovr_push ? ovr_return : ovr_pop ? ovr_below : ovr_ras_top_s3;
+
   // Thread state
   genvar t;
   genvar e;
@@ -122,7 +164,8 @@ module hc_ras (
 
       wire                    repair_hit = repair_valid && (repair_tid == t);
       wire                    clear = repair_hit && repair_restart;
-      wire                    s1_hit = (tid_s1 == t) && !repair_hit;
+      wire                    ovr_hit = ovr_valid_s3 && (ovr_tid_s3 == t) && !repair_hit;
+      wire                    s1_hit = (tid_s1 == t) && !repair_hit && !ovr_hit;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -134,6 +177,9 @@ module hc_ras (
         end else if (repair_hit) begin
           ptr_reg <= repair_ptr_next;
           top_reg <= repair_top_next;
+        end else if (ovr_hit) begin
+          ptr_reg <= ovr_ptr_next;
+          top_reg <= ovr_top_next;
         end else if (s1_hit && push_s1) begin
           ptr_reg <= push_ptr_s1;
           top_reg <= call_return_s1;
@@ -147,13 +193,15 @@ module hc_ras (
       assign top[t] = top_reg;
 
       // Entries
-      // A repair that pushes writes two entries, the checkpointed top at the
+      // A restore that pushes writes two entries, the checkpointed top at the
       // restored pointer and the return address just above it.
       for (e = 0; e < HC_RAS_DEPTH; e = e + 1) begin : g_entry
         reg  [PcWidth-1:0] value;
 
         wire               top_write = repair_hit && (repair_ras_ptr == e);
         wire               return_write = repair_hit && repair_push && (repair_push_ptr == e);
+        wire               ovr_top_write = ovr_hit && (ovr_ras_ptr_s3 == e);
+        wire               ovr_return_write = ovr_hit && ovr_push && (ovr_push_ptr == e);
         wire               call_write = s1_hit && push_s1 && (push_ptr_s1 == e);
 
         always @(posedge clk or negedge rst_n) begin
@@ -165,6 +213,10 @@ module hc_ras (
             value <= repair_return;
           end else if (top_write) begin
             value <= repair_ras_top;
+          end else if (ovr_return_write) begin
+            value <= ovr_return;
+          end else if (ovr_top_write) begin
+            value <= ovr_ras_top_s3;
           end else if (call_write) begin
             value <= call_return_s1;
           end
