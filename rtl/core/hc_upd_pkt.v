@@ -1,7 +1,8 @@
 // We rebuild the BTB view of the block's set from the recent-row records and
 // the snapshot, find the way that holds the window for this thread, and let
 // the flush record pick one masked BTB write. The bimodal entry starts from
-// the newest record or the snapshot and steps the resolved conditional slots.
+// the newest record or the snapshot and steps the resolved conditional slots
+// when the tagged training allows it.
 module hc_upd_pkt (
     input wire         train_valid_u2,
     input wire [  1:0] train_tid_u2,
@@ -14,6 +15,7 @@ module hc_upd_pkt (
     input wire         train_rec_valid_u2,
     input wire [ 57:0] train_rec_u2,
     input wire [  1:0] lfsr_way_u2,
+    input wire         bim_step_en_u2,
 
     output wire [  9:0] btb_set_u2,
     output wire [ 12:0] bim_idx_u2,
@@ -236,11 +238,12 @@ module hc_upd_pkt (
       wire from_first = slot_trains[0] & (snap_phys[0] == INDEX);
       wire from_second = slot_trains[1] & (snap_phys[1] == INDEX);
       wire toward_taken = from_first ? train_taken_u2[0] : train_taken_u2[1];
+      wire step = bim_step_en_u2 & (from_first | from_second);
       reg [1:0] new_value;
 
       always @* begin
         new_value = old_value;
-        if (from_first | from_second) begin
+        if (step) begin
           if (toward_taken & (old_value != 2'd3)) begin
             new_value = old_value + 2'd1;
           end else if (~toward_taken & (old_value != 2'd0)) begin
