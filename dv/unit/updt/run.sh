@@ -1,0 +1,56 @@
+#!/usr/bin/env bash
+# Build and run the hc_upd_tage unit testbench on fixed seeds
+set -u
+
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+build=${BUILD_DIR:-$root/build/unit/updt}
+mkdir -p "$build"
+
+tests="quiet provider provider_gone useful usealt allocate decay two_slots tage_off top_provider qualify"
+seeds="1 2 3 4 5 6 7 8"
+passed=0
+failed=0
+
+if ! command -v verilator >/dev/null; then
+  echo "verilator not found"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# The RTL is linted with -Wall by make lint. The testbench packs fields with
+# implicit integer widths, so lint and style warnings are off for this build.
+if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+    -I"$root/rtl/include" --top-module tb_hc_upd_tage -Mdir "$build/obj" -o tb_hc_upd_tage \
+    "$root/rtl/core/hc_upd_tage_slot.v" "$root/rtl/core/hc_upd_tage.v" \
+    "$root/dv/unit/updt/tb_hc_upd_tage.sv" > "$build/build.log" 2>&1; then
+  tail -n 30 "$build/build.log"
+  echo "build failed"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+run() {
+  local name=$1
+  local log=$2
+  shift 2
+  "$build/obj/tb_hc_upd_tage" "$@" > "$log" 2>&1
+  local status=$?
+  if [ $status -eq 0 ] && grep -q "^RESULT .* PASS$" "$log" && ! grep -q "%Error" "$log"; then
+    echo "PASS $name"
+    passed=$((passed + 1))
+  else
+    echo "FAIL $name (see $log)"
+    grep -m 5 "ERROR\|%Error" "$log"
+    failed=$((failed + 1))
+  fi
+}
+
+for test in $tests; do
+  run "$test" "$build/$test.log" +test="$test"
+done
+for seed in $seeds; do
+  run "random seed $seed" "$build/random_$seed.log" +test=random +seed="$seed" +count=20000
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
