@@ -208,3 +208,170 @@ module hc_chk_train (
 endmodule
 
 /* verilator lint_on SYNCASYNCNET */
+
+// ---------------------------------------------------------------------------
+// Tagged writes against s1 reads, the write wait bound and the aging sweep,
+// at the hc_upd write ports and the oldest packet of its write buffer
+// ---------------------------------------------------------------------------
+
+/* verilator lint_off SYNCASYNCNET */
+module hc_chk_wait (
+    input logic clk,
+    input logic rst_n,
+
+    input logic         tage_rd_en_s1,
+    input logic [ 69:0] tage_rd_row_s1,
+    input logic [  6:0] tage_wr_en,
+    input logic [ 69:0] tage_wr_row,
+    input logic [307:0] tage_wr_data,
+    input logic [307:0] tage_wr_mask,
+    input logic [  6:0] tage_wr_age,
+    input logic         age_busy,
+
+    input logic       issue_enable,
+    input logic [2:0] wbuf_count,
+    input logic       head_btb_pending,
+    input logic       head_bim_pending,
+    input logic [6:0] head_tage_pending,
+    input logic       btb_go,
+    input logic       bim_go,
+    input logic [6:0] tage_go,
+
+    input logic grant_stall,
+    input logic grant_valid
+);
+
+  // No tagged write meets the s1 read of its row
+  for (genvar t = 0; t < 7; t++) begin : g_row
+    tage_write_read_apart :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tage_wr_en[t] && tage_rd_en_s1 |-> tage_wr_row[10*t+:10] != tage_rd_row_s1[10*t+:10])
+    else $error("%m: table %0d written at row %0d while s1 reads it", t + 1, tage_wr_row[10*t+:10]);
+  end
+
+  // Cycles each write of the oldest packet has waited so far
+  logic [3:0] btb_waited;
+  logic [3:0] bim_waited;
+  logic [6:0][3:0] tage_waited;
+  wire head_valid = issue_enable && wbuf_count != 3'd0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      btb_waited  <= '0;
+      bim_waited  <= '0;
+      tage_waited <= '0;
+    end else begin
+      btb_waited <= head_valid && head_btb_pending && !btb_go ? btb_waited + 4'd1 : 4'd0;
+      bim_waited <= head_valid && head_bim_pending && !bim_go ? bim_waited + 4'd1 : 4'd0;
+      for (int t = 0; t < 7; t++) begin
+        tage_waited[t] <= head_valid && head_tage_pending[t] && !tage_go[t] ? tage_waited[t] + 4'd1
+                                                                             : 4'd0;
+      end
+    end
+  end
+
+  oldest_btb_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) btb_waited <= 4'd6)
+  else $error("%m: BTB write of the oldest packet waited %0d cycles", btb_waited);
+
+  oldest_bim_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) bim_waited <= 4'd6)
+  else $error("%m: bimodal write of the oldest packet waited %0d cycles", bim_waited);
+
+  for (genvar t = 0; t < 7; t++) begin : g_wait
+    oldest_tage_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) tage_waited[t] <= 4'd6)
+    else
+      $error("%m: table %0d write of the oldest packet waited %0d cycles", t + 1, tage_waited[t]);
+  end
+
+  // Empty grant cycle
+  no_grant_in_stall :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_stall |-> !grant_valid)
+  else $error("%m: a thread was granted in a grant_stall cycle");
+
+  // Aging sweep
+  // We follow each table's row pointer from the sweep writes themselves. A
+  // sweep write must go in every cycle in which the buffer leaves the port
+  // free and s1 reads another row, and a wait for a read must end within
+  // two cycles of its fourth blocked cycle, five cycles in all.
+  logic             column_low;
+  logic [6:0][10:0] age_rows;
+  logic [6:0][ 2:0] age_read_waits;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      column_low <= 1'b0;
+      age_rows <= '0;
+      age_read_waits <= '0;
+    end else begin
+      if ($fell(age_busy)) column_low <= !column_low;
+      for (int t = 0; t < 7; t++) begin
+        if (!age_busy) age_rows[t] <= '0;
+        else if (tage_wr_age[t]) age_rows[t] <= age_rows[t] + 11'd1;
+        age_read_waits[t] <= age_busy && age_rows[t] != 11'd1024 && tage_rd_en_s1 &&
+                             tage_rd_row_s1[10*t+:10] == age_rows[t][9:0] ?
+                             age_read_waits[t] + 3'd1 : 3'd0;
+      end
+    end
+  end
+
+  wire [21:0] column = column_low ? 22'h40 : 22'h80;
+
+  for (genvar t = 0; t < 7; t++) begin : g_age
+    wire pending = age_busy && age_rows[t] != 11'd1024;
+    wire buffer_write = tage_wr_en[t] && !tage_wr_age[t];
+    wire read_here = tage_rd_en_s1 && tage_rd_row_s1[10*t+:10] == age_rows[t][9:0];
+
+    age_write_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tage_wr_age[t] |-> pending && tage_wr_en[t] && tage_wr_row[10*t+:10] == age_rows[t][9:0] &&
+                         tage_wr_data[44*t+:44] == 44'd0 &&
+                         tage_wr_mask[44*t+:44] == {column, column})
+    else $error("%m: table %0d aging write out of order or with the wrong column", t + 1);
+
+    age_write_when_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pending && !buffer_write && !read_here |-> tage_wr_age[t])
+    else $error("%m: table %0d aging write held back with a free port", t + 1);
+
+    age_read_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) age_read_waits[t] <= 3'd5)
+    else $error("%m: table %0d aging write waited %0d cycles for reads", t + 1, age_read_waits[t]);
+  end
+
+  age_sweep_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      age_busy
+  ) |-> age_rows == {7{11'd1024}})
+  else $error("%m: aging sweep ended before every table was done");
+
+  age_sweep_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) age_busy |-> age_rows != {7{11'd1024}})
+  else $error("%m: aging sweep still busy after every table was done");
+
+endmodule
+/* verilator lint_on SYNCASYNCNET */
+
+bind hc_bpu_top hc_chk_wait u_chk_wait (
+    .clk              (clk),
+    .rst_n            (rst_sync_n),
+    .tage_rd_en_s1    (u_upd.tage_rd_en_s1),
+    .tage_rd_row_s1   (u_upd.tage_rd_row_s1),
+    .tage_wr_en       (u_upd.tage_wr_en),
+    .tage_wr_row      (u_upd.tage_wr_row),
+    .tage_wr_data     (u_upd.tage_wr_data),
+    .tage_wr_mask     (u_upd.tage_wr_mask),
+    .tage_wr_age      (u_upd.tage_wr_age),
+    .age_busy         (u_upd.age_busy),
+    .issue_enable     (u_upd.u_wbuf.issue_enable),
+    .wbuf_count       (u_upd.u_wbuf.count),
+    .head_btb_pending (u_upd.u_wbuf.head_btb_pending),
+    .head_bim_pending (u_upd.u_wbuf.head_bim_pending),
+    .head_tage_pending(u_upd.u_wbuf.head_tage_pending),
+    .btb_go           (u_upd.u_wbuf.btb_go),
+    .bim_go           (u_upd.u_wbuf.bim_go),
+    .tage_go          (u_upd.u_wbuf.tage_go),
+    .grant_stall      (u_upd.grant_stall),
+    .grant_valid      (mon_grant_valid)
+);

@@ -9,6 +9,9 @@ module hc_upd_recent #(
     input  wire                      push_valid,
     input  wire [         KEY_W-1:0] push_key,
     input  wire [        DATA_W-1:0] push_data,
+    input  wire                      clear_valid,
+    input  wire [         KEY_W-2:0] clear_row,
+    input  wire [        DATA_W-1:0] clear_mask,
     input  wire [ LOOKUPS*KEY_W-1:0] lookup_key,
     output wire [       LOOKUPS-1:0] lookup_hit,
     output wire [LOOKUPS*DATA_W-1:0] lookup_data
@@ -35,10 +38,27 @@ module hc_upd_recent #(
     end
   end
 
+  // Column clear
+  // Only records held at the start of the cycle are cleared. The write pushed
+  // in the same cycle keeps its bits, and the lookups below see the records
+  // before the clear.
+  wire [DEPTH*DATA_W-1:0] cleared_data;
+
+  genvar held;
+  generate
+    for (held = 0; held < DEPTH; held = held + 1) begin : g_clear
+      wire in_row = clear_valid & (row_key[held*KEY_W+1+:KEY_W-1] == clear_row);
+      assign cleared_data[held*DATA_W+:DATA_W] = row_data[held*DATA_W+:DATA_W]
+                                               & ~(clear_mask & {DATA_W{in_row}});
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (push_valid) begin
       row_key  <= {row_key[(DEPTH-1)*KEY_W-1:0], push_key};
-      row_data <= {row_data[(DEPTH-1)*DATA_W-1:0], push_data};
+      row_data <= {cleared_data[(DEPTH-1)*DATA_W-1:0], push_data};
+    end else if (clear_valid) begin
+      row_data <= cleared_data;
     end
   end
 

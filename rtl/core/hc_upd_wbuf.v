@@ -1,38 +1,52 @@
 // Four training packets wait here in order, and only the oldest one writes.
-// Each of its pending writes goes in any cycle in which the s0 read of that
-// table is on another row, and the packet leaves with its last write. The
-// s0 row arrives late in the cycle, so it only meets a compare and the
-// write enable.
+// Each of its pending writes goes in any cycle in which the prediction does
+// not read that row (s0 for the BTB and bimodal, s1 for the tagged tables),
+// and the packet leaves with its last write. After four blocked cycles in a
+// row we ask the arbiter for one cycle without a grant, which frees the rows.
 module hc_upd_wbuf (
     input wire clk,
     input wire rst_n,
     input wire issue_enable,
 
-    input wire        enq_valid,
-    input wire        enq_btb_valid,
-    input wire [ 1:0] enq_btb_way,
-    input wire [ 9:0] enq_btb_row,
-    input wire [76:0] enq_btb_data,
-    input wire [76:0] enq_btb_mask,
-    input wire        enq_bim_valid,
-    input wire [12:0] enq_bim_idx,
-    input wire [ 3:0] enq_bim_entry,
-    input wire [ 1:0] enq_bim_changed,
+    input wire         enq_valid,
+    input wire         enq_btb_valid,
+    input wire [  1:0] enq_btb_way,
+    input wire [  9:0] enq_btb_row,
+    input wire [ 76:0] enq_btb_data,
+    input wire [ 76:0] enq_btb_mask,
+    input wire         enq_bim_valid,
+    input wire [ 12:0] enq_bim_idx,
+    input wire [  3:0] enq_bim_entry,
+    input wire [  1:0] enq_bim_changed,
+    input wire [  6:0] enq_tage_valid,
+    input wire [ 76:0] enq_tage_idx,
+    input wire [153:0] enq_tage_entry,
+    input wire [153:0] enq_tage_mask,
 
-    input wire       btb_rd_en_s0,
-    input wire [9:0] btb_rd_row_s0,
-    input wire       bim_rd_en_s0,
-    input wire [8:0] bim_rd_row_s0,
+    input wire        btb_rd_en_s0,
+    input wire [ 9:0] btb_rd_row_s0,
+    input wire        bim_rd_en_s0,
+    input wire [ 8:0] bim_rd_row_s0,
+    input wire        tage_rd_en_s1,
+    input wire [69:0] tage_rd_row_s1,
+    input wire [ 6:0] age_waiting,
 
-    output wire [ 2:0] count,
-    output wire [ 3:0] btb_wr_en,
-    output wire [ 9:0] btb_wr_row,
-    output wire [76:0] btb_wr_data,
-    output wire [76:0] btb_wr_mask,
-    output wire        bim_wr_en,
-    output wire [ 8:0] bim_wr_row,
-    output wire [63:0] bim_wr_data,
-    output wire [63:0] bim_wr_mask
+    output wire [  2:0] count,
+    output wire [  3:0] btb_wr_en,
+    output wire [  9:0] btb_wr_row,
+    output wire [ 76:0] btb_wr_data,
+    output wire [ 76:0] btb_wr_mask,
+    output wire         bim_wr_en,
+    output wire [  8:0] bim_wr_row,
+    output wire [ 63:0] bim_wr_data,
+    output wire [ 63:0] bim_wr_mask,
+    output wire [  6:0] tage_wr_en,
+    output wire [ 69:0] tage_wr_row,
+    output wire [307:0] tage_wr_data,
+    output wire [307:0] tage_wr_mask,
+
+    output wire grant_stall,
+    output wire wait_blocked
 );
 
   // The shared include defines every field of the block, most unused here.
@@ -43,6 +57,11 @@ module hc_upd_wbuf (
   localparam integer PACKETS = HC_WBUF_PACKETS;
   localparam integer PTR_W = 2;
   localparam integer ENTRY_SHIFT = 2;
+  localparam integer TABLES = HC_TAGE_TABLES;
+  localparam integer IDX_W = HC_TAGE_IDX_W;
+  localparam integer ROW_W = HC_TAGE_ROW_W;
+  localparam integer ENTRY_W = HC_TAGE_ENTRY_W;
+  localparam integer WAIT_W = 3;
 
   // Control state
   reg [         PTR_W-1:0] head_ptr;
@@ -50,6 +69,7 @@ module hc_upd_wbuf (
   reg [               2:0] count_q;
   reg [       PACKETS-1:0] btb_pending;
   reg [       PACKETS-1:0] bim_pending;
+  reg [        TABLES-1:0] tage_pending[0:PACKETS-1];
 
   // Packet storage
   reg [               1:0] btb_way     [0:PACKETS-1];
@@ -59,6 +79,9 @@ module hc_upd_wbuf (
   reg [  HC_BIM_IDX_W-1:0] bim_idx     [0:PACKETS-1];
   reg [HC_BIM_ENTRY_W-1:0] bim_entry   [0:PACKETS-1];
   reg [               1:0] bim_changed [0:PACKETS-1];
+  reg [  TABLES*IDX_W-1:0] tage_idx    [0:PACKETS-1];
+  reg [TABLES*ENTRY_W-1:0] tage_entry  [0:PACKETS-1];
+  reg [TABLES*ENTRY_W-1:0] tage_mask   [0:PACKETS-1];
 
   always @(posedge clk) begin
     if (enq_valid) begin
@@ -69,6 +92,9 @@ module hc_upd_wbuf (
       bim_idx[tail_ptr]     <= enq_bim_idx;
       bim_entry[tail_ptr]   <= enq_bim_entry;
       bim_changed[tail_ptr] <= enq_bim_changed;
+      tage_idx[tail_ptr]    <= enq_tage_idx;
+      tage_entry[tail_ptr]  <= enq_tage_entry;
+      tage_mask[tail_ptr]   <= enq_tage_mask;
     end
   end
 
@@ -80,10 +106,35 @@ module hc_upd_wbuf (
   wire [HC_BIM_ROW_W-1:0] head_bim_row = head_bim_idx[HC_BIM_IDX_W-1:HC_BIM_IDX_W-HC_BIM_ROW_W];
   wire [HC_BIM_IDX_W-HC_BIM_ROW_W-1:0] head_bim_slot = head_bim_idx[HC_BIM_IDX_W-HC_BIM_ROW_W-1:0];
 
-  // Row conflict with the s0 read
-  wire btb_go = issue_enable & head_btb_pending & ~(btb_rd_en_s0 & (btb_rd_row_s0 == head_btb_row));
-  wire bim_go = issue_enable & head_bim_pending & ~(bim_rd_en_s0 & (bim_rd_row_s0 == head_bim_row));
-  wire leave = (count_q != 3'd0) & (~head_btb_pending | btb_go) & (~head_bim_pending | bim_go);
+  wire [TABLES-1:0] head_tage_pending = tage_pending[head_ptr];
+  wire [TABLES*IDX_W-1:0] head_tage_idx = tage_idx[head_ptr];
+  wire [TABLES*ENTRY_W-1:0] head_tage_entry = tage_entry[head_ptr];
+  wire [TABLES*ENTRY_W-1:0] head_tage_mask = tage_mask[head_ptr];
+
+  // Row conflict with the prediction reads
+  wire btb_read_conflict = btb_rd_en_s0 & (btb_rd_row_s0 == head_btb_row);
+  wire bim_read_conflict = bim_rd_en_s0 & (bim_rd_row_s0 == head_bim_row);
+  wire [TABLES-1:0] tage_read_conflict;
+  wire [TABLES*ROW_W-1:0] head_tage_row;
+
+  genvar table_index;
+  generate
+    for (table_index = 0; table_index < TABLES; table_index = table_index + 1) begin : g_conflict
+      wire [ROW_W-1:0] row = head_tage_idx[table_index*IDX_W+1+:ROW_W];
+
+      assign head_tage_row[table_index*ROW_W+:ROW_W] = row;
+      assign tage_read_conflict[table_index] = tage_rd_en_s1
+          & (tage_rd_row_s1[table_index*ROW_W+:ROW_W] == row);
+    end
+  endgenerate
+
+  wire btb_go = issue_enable & head_btb_pending & ~btb_read_conflict;
+  wire bim_go = issue_enable & head_bim_pending & ~bim_read_conflict;
+  wire [TABLES-1:0] tage_go = {TABLES{issue_enable}} & head_tage_pending & ~tage_read_conflict;
+  wire leave = (count_q != 3'd0)
+             & (~head_btb_pending | btb_go)
+             & (~head_bim_pending | bim_go)
+             & (&(~head_tage_pending | tage_go));
 
   // Pointers, count and pending writes
   integer packet;
@@ -95,6 +146,9 @@ module hc_upd_wbuf (
       count_q     <= 3'd0;
       btb_pending <= {PACKETS{1'b0}};
       bim_pending <= {PACKETS{1'b0}};
+      for (packet = 0; packet < PACKETS; packet = packet + 1) begin
+        tage_pending[packet] <= {TABLES{1'b0}};
+      end
     end else begin
       if (enq_valid) begin
         tail_ptr <= tail_ptr + 1'b1;
@@ -106,17 +160,48 @@ module hc_upd_wbuf (
 
       for (packet = 0; packet < PACKETS; packet = packet + 1) begin
         if (enq_valid && (tail_ptr == packet[PTR_W-1:0])) begin
-          btb_pending[packet] <= enq_btb_valid;
-          bim_pending[packet] <= enq_bim_valid;
+          btb_pending[packet]  <= enq_btb_valid;
+          bim_pending[packet]  <= enq_bim_valid;
+          tage_pending[packet] <= enq_tage_valid;
         end else if (head_ptr == packet[PTR_W-1:0]) begin
-          btb_pending[packet] <= btb_pending[packet] & ~btb_go;
-          bim_pending[packet] <= bim_pending[packet] & ~bim_go;
+          btb_pending[packet]  <= btb_pending[packet] & ~btb_go;
+          bim_pending[packet]  <= bim_pending[packet] & ~bim_go;
+          tage_pending[packet] <= tage_pending[packet] & ~tage_go;
         end
       end
     end
   end
 
   assign count = count_q;
+
+  // Wait bound
+  // A blocked cycle is one in which a write of the oldest packet or of the
+  // aging sweep waits for a read of its row. The grant stall is registered,
+  // so it acts in the cycle after the fourth blocked cycle.
+  wire blocked = (issue_enable & ((head_btb_pending & btb_read_conflict)
+                                | (head_bim_pending & bim_read_conflict)
+                                | (|(head_tage_pending & tage_read_conflict))))
+               | (|age_waiting);
+
+  reg [WAIT_W-1:0] blocked_count;
+  reg grant_stall_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blocked_count <= {WAIT_W{1'b0}};
+      grant_stall_q <= 1'b0;
+    end else begin
+      if (grant_stall_q | ~blocked) begin
+        blocked_count <= {WAIT_W{1'b0}};
+      end else begin
+        blocked_count <= blocked_count + 1'b1;
+      end
+      grant_stall_q <= blocked & (blocked_count == HC_WAIT_LIMIT[WAIT_W-1:0] - 1'b1);
+    end
+  end
+
+  assign grant_stall  = grant_stall_q;
+  assign wait_blocked = blocked;
 
   // Write ports
   wire [HC_BIM_DATA_W-1:0] bim_entry_row = {
@@ -137,5 +222,23 @@ module hc_upd_wbuf (
   assign bim_wr_row  = head_bim_row;
   assign bim_wr_data = bim_entry_row << bim_shift;
   assign bim_wr_mask = bim_mask_row << bim_shift;
+
+  generate
+    for (table_index = 0; table_index < TABLES; table_index = table_index + 1) begin : g_tage_port
+      wire half = head_tage_idx[table_index*IDX_W];
+      wire [ENTRY_W-1:0] entry = head_tage_entry[table_index*ENTRY_W+:ENTRY_W];
+      wire [ENTRY_W-1:0] mask = head_tage_mask[table_index*ENTRY_W+:ENTRY_W];
+
+      assign tage_wr_row[table_index*ROW_W+:ROW_W] = head_tage_row[table_index*ROW_W+:ROW_W];
+      assign tage_wr_data[table_index*HC_TAGE_DATA_W+:HC_TAGE_DATA_W] = half
+          ? {entry, {ENTRY_W{1'b0}}}
+          : {{ENTRY_W{1'b0}}, entry};
+      assign tage_wr_mask[table_index*HC_TAGE_DATA_W+:HC_TAGE_DATA_W] = half
+          ? {mask, {ENTRY_W{1'b0}}}
+          : {{ENTRY_W{1'b0}}, mask};
+    end
+  endgenerate
+
+  assign tage_wr_en = tage_go;
 
 endmodule

@@ -16,6 +16,7 @@ failed=0
 if ! verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
     -I"$root/rtl/include" --top-module tb_hc_upd -Mdir "$build/obj" -o tb_hc_upd \
     "$root/rtl/core/hc_upd_recent.v" "$root/rtl/core/hc_upd_pkt.v" \
+    "$root/rtl/core/hc_upd_tage.v" "$root/rtl/core/hc_upd_age.v" \
     "$root/rtl/core/hc_upd_wbuf.v" "$root/rtl/core/hc_upd.v" \
     "$root/dv/unit/upd/hc_upd_sva.sv" "$root/dv/unit/upd/tb_hc_upd.sv" \
     > "$build/build.log" 2>&1; then

@@ -41,6 +41,15 @@ module tb_hc_upd;
   wire          stat_misp;
   wire          pkt_enqueue;
   wire          pkt_drop;
+  wire  [  6:0] tage_wr_en;
+  wire  [ 69:0] tage_wr_row;
+  wire  [307:0] tage_wr_data;
+  wire  [307:0] tage_wr_mask;
+  wire  [  6:0] tage_wr_age;
+  wire          age_busy;
+  wire  [ 15:0] usealt_ctr;
+  wire          grant_stall;
+  wire          wait_blocked;
 
   hc_upd u_dut (
       .clk                (clk),
@@ -56,6 +65,19 @@ module tb_hc_upd;
       .train_cut_incl_u2  (train_cut_incl_u2),
       .train_rec_valid_u2 (train_rec_valid_u2),
       .train_rec_u2       (train_rec_u2),
+      .ctrl_age_en        (1'b0),
+      .age_period         (HC_AGE_PERIOD_RESET),
+      .tage_rd_en_s1      (1'b0),
+      .tage_rd_row_s1     (70'd0),
+      .tage_wr_en         (tage_wr_en),
+      .tage_wr_row        (tage_wr_row),
+      .tage_wr_data       (tage_wr_data),
+      .tage_wr_mask       (tage_wr_mask),
+      .tage_wr_age        (tage_wr_age),
+      .age_busy           (age_busy),
+      .usealt_ctr         (usealt_ctr),
+      .grant_stall        (grant_stall),
+      .wait_blocked       (wait_blocked),
       .btb_rd_en_s0       (btb_rd_en_s0),
       .btb_rd_row_s0      (btb_rd_row_s0),
       .bim_rd_en_s0       (bim_rd_en_s0),
