@@ -40,7 +40,19 @@ void Model::reset() {
 }
 
 bool Model::sweep_done() const {
+  for (unsigned rows : sweep_tage_rows_) {
+    if (rows != kTageRows) return false;
+  }
   return sweep_btb_rows_ == kSweepRows && sweep_bim_rows_ == kBimRows;
+}
+
+bool Model::Buffered::finished() const {
+  if (packet.btb.valid && !btb_done) return false;
+  if (packet.bim.valid && !bim_done) return false;
+  for (unsigned table = 0; table < kTageTables; table++) {
+    if (packet.tage[table].valid && !tage_done[table]) return false;
+  }
+  return true;
 }
 
 int Model::mismatch(const std::string &what, const std::string &expected, const std::string &seen) {
@@ -62,13 +74,21 @@ bool Model::live(unsigned tid, unsigned handle) const {
 }
 
 unsigned Model::usage(unsigned tid) const {
-  return unsigned(threads_[tid].in_flight.size() + threads_[tid].ring.size());
+  const Thread &thread = threads_[tid];
+  unsigned leaving = unsigned(std::count_if(thread.leaving.begin(), thread.leaving.end(),
+                                            [this](int64_t until) { return until >= now_; }));
+  return unsigned(thread.in_flight.size() + thread.ring.size()) + leaving;
 }
 
 // The FTQ frees the entry in the processing cycle, so it can be taken again one cycle later
 void Model::discard(unsigned handle) {
   entries_[handle].held = false;
   entries_[handle].free_from = now_ + 2;
+}
+
+void Model::leave(Thread &thread, size_t count, int64_t until) {
+  while (!thread.leaving.empty() && thread.leaving.front() < now_) thread.leaving.pop_front();
+  thread.leaving.insert(thread.leaving.end(), count, until);
 }
 
 void Model::protocol_error(unsigned bit) {
@@ -86,6 +106,7 @@ uint64_t Model::counter(unsigned index) const {
     }
   }
   if (index == kCounterDropped) return dropped_;
+  if (index == kCounterOverrides) return overrides_;
   if (index == kCounterProtoErr) return proto_errors_;
   return 0;
 }
@@ -109,16 +130,115 @@ int Model::cycle(int64_t number) {
   bim_written_ = false;
   sweep_btb_seen_ = false;
   sweep_bim_seen_ = false;
+  advanced_ = false;
+  usealt_start_ = usealt_;
+  read_ = next_read_.valid && next_read_.cycle == now_ ? next_read_ : ReadRows();
+  read_seen_ = false;
+  override_due_ = false;
+  override_seen_ = false;
+  tage_written_.fill(0);
+  aged_rows_.clear();
   return result;
 }
 
 int Model::ctrl_write(unsigned ctrl) {
   pred_enable_ = (ctrl & kCtrlPredEn) != 0;
+  tage_enable_ = (ctrl & kCtrlTageEn) != 0;
   ras_enable_ = (ctrl & kCtrlRasEn) != 0;
+  next_age_enable_ = (ctrl & kCtrlAgeEn) != 0;
   return 0;
 }
 
+int Model::age_period(unsigned period) {
+  next_age_period_ = period & 31;
+  return 0;
+}
+
+// Pipeline work at the start of the cycle, after the control writes: the s1
+// tagged read, the s2 evaluation and the s3 override.
+void Model::advance() {
+  if (advanced_) return;
+  advanced_ = true;
+
+  for (unsigned tid = 0; tid < kThreads; tid++) {
+    for (InFlight &block : threads_[tid].in_flight) {
+      if (block.grant_cycle == now_ - 1) hc::tage_read(block.block, tables_);
+      if (block.grant_cycle == now_ - 2) block.overridden = tage_final(block.block, usealt_start_[tid]);
+    }
+  }
+
+  for (unsigned tid = 0; tid < kThreads; tid++) {
+    const auto &in_flight = threads_[tid].in_flight;
+    if (!in_flight.empty() && in_flight.front().grant_cycle == now_ - 3 && in_flight.front().overridden) {
+      apply_override(tid);
+    }
+  }
+}
+
+void Model::apply_override(unsigned tid) {
+  Thread &thread = threads_[tid];
+  const InFlight &block = thread.in_flight.front();
+  override_due_ = true;
+  override_tid_ = tid;
+  overrides_++;
+
+  // Kill the thread's blocks in s1 and s2, which still count in this cycle
+  size_t killed = thread.in_flight.size() - 1;
+  thread.in_flight.resize(1);
+  leave(thread, killed, now_);
+
+  // The s1 block's stack operation never lands
+  if (thread.grant_cycle == now_ - 1) thread.stack = thread.stack_before_grant;
+
+  // Restore from the checkpoint, then apply the final block
+  const Checkpoint &checkpoint = block.checkpoint;
+  thread.history.head = checkpoint.head;
+  thread.history.path = checkpoint.path;
+  thread.history.folds = checkpoint.folds;
+  push_block(thread.history, block.block);
+  thread.stack.ptr = checkpoint.ras_ptr;
+  thread.stack.entries[thread.stack.ptr] = checkpoint.ras_top;
+  Checkpoint ignored;
+  stack_block(thread.stack, block.block, ignored);
+  thread.next_pc = block.block.next_pc;
+}
+
+bool Model::read_row(unsigned table, unsigned row) const {
+  return read_.valid && read_.rows[table] == row;
+}
+
+bool Model::expected_read(std::array<unsigned, kTageTables> &rows) {
+  rows = read_.rows;
+  return read_.valid;
+}
+
+int Model::tage_read(bool valid, const std::array<unsigned, kTageTables> &rows) {
+  advance();
+  if (read_seen_) return mismatch("tage read", "one read per cycle", "second read");
+  read_seen_ = true;
+  if (valid != read_.valid) {
+    return mismatch("tage read", read_.valid ? "read" : "no read", valid ? "read" : "no read");
+  }
+  for (unsigned table = 0; valid && table < kTageTables; table++) {
+    if (rows[table] != read_.rows[table]) {
+      return mismatch("tage read T" + dec(table + 1) + " row", dec(read_.rows[table]), dec(rows[table]));
+    }
+  }
+  return 0;
+}
+
+int Model::override_event(unsigned tid) {
+  advance();
+  tid %= kThreads;
+  std::string what = thread_name("override", tid);
+  if (override_seen_) return mismatch(what, "one override per cycle", "second override");
+  override_seen_ = true;
+  if (!override_due_) return mismatch(what, "no override", "override");
+  return check(tid == override_tid_, what, thread_name("override", override_tid_), what);
+}
+
 int Model::grant(unsigned tid, uint64_t pc) {
+  advance();
   tid %= kThreads;
   pc &= kVaddrMask;
   Thread &thread = threads_[tid];
@@ -127,6 +247,7 @@ int Model::grant(unsigned tid, uint64_t pc) {
   // Eligibility
   if (granted_) return mismatch(what, "one grant per cycle", "second grant");
   if (!sweep_done()) return mismatch(what, "no grant during sweep", "grant");
+  if (now_ == stall_cycle_) return mismatch(what, "no grant after four blocked cycles", "grant");
   if (!thread.active) return mismatch(what, "no grant of inactive thread", "grant");
   if (thread.blocked_cycle == now_) return mismatch(what, "no grant after flush", "grant");
   if (pc != thread.next_pc) return mismatch(what + " pc", hex(thread.next_pc), hex(pc));
@@ -142,14 +263,36 @@ int Model::grant(unsigned tid, uint64_t pc) {
     return mismatch(what + " credit", "reserved sum<=64", "sum=" + dec(total));
   }
 
-  // Prediction, speculative history and return stack
+  // The folds kept in place must equal a fresh fold of the history
+  Folds fresh = fresh_folds(thread.history);
+  for (unsigned table = 0; table < kTageTables; table++) {
+    const Folds &folds = thread.history.folds;
+    if (folds.index[table] != fresh.index[table] || folds.tag1[table] != fresh.tag1[table] ||
+        folds.tag2[table] != fresh.tag2[table]) {
+      return mismatch(what + " model fold T" + dec(table + 1),
+                      hex(uint64_t(fresh.index[table])) + "/" + hex(uint64_t(fresh.tag1[table])) + "/" +
+                          hex(uint64_t(fresh.tag2[table])),
+                      hex(uint64_t(folds.index[table])) + "/" + hex(uint64_t(folds.tag1[table])) + "/" +
+                          hex(uint64_t(folds.tag2[table])));
+    }
+  }
+
+  // Prediction, tagged hashes, speculative history and return stack
   granted_ = true;
   grant_tid_ = tid;
   grant_pc_ = pc;
   InFlight block;
   block.block = predict(tables_, tid, pc, pred_enable_, ras_enable_ ? &thread.stack : nullptr);
+  tage_hash(block.block, thread.history.folds, thread.history.path, tage_enable_);
+  next_read_.valid = true;
+  next_read_.cycle = now_ + 1;
+  for (unsigned table = 0; table < kTageTables; table++) {
+    next_read_.rows[table] = block.block.snapshot.tage.row(table);
+  }
   block.checkpoint = push_block(thread.history, block.block);
   stack_before_grant_ = thread.stack;
+  thread.stack_before_grant = thread.stack;
+  thread.grant_cycle = now_;
   stack_block(thread.stack, block.block, block.checkpoint);
   block.grant_cycle = now_;
   thread.next_pc = block.block.next_pc;
@@ -158,6 +301,7 @@ int Model::grant(unsigned tid, uint64_t pc) {
 }
 
 int Model::alloc(unsigned tid, unsigned handle) {
+  advance();
   tid %= kThreads;
   Thread &thread = threads_[tid];
   std::string what = thread_name("alloc", tid);
@@ -192,6 +336,7 @@ int Model::alloc(unsigned tid, unsigned handle) {
 }
 
 int Model::fetch(const FetchEvent &event) {
+  advance();
   unsigned tid = event.tid % kThreads;
   Thread &thread = threads_[tid];
   std::string what = thread_name("fetch", tid);
@@ -240,26 +385,46 @@ int Model::fetch(const FetchEvent &event) {
 }
 
 int Model::packet(bool enqueued, bool dropped) {
+  advance();
   if (packet_settled_) return mismatch("packet", "one decision per cycle", "second decision");
   return settle_packet(enqueued, dropped);
 }
 
+// u3 of the packet computed last cycle, then u2 of the block retired two
+// cycles ago, which sees the records the u3 packet has just pushed.
 int Model::settle_packet(bool enqueued, bool dropped) {
   packet_settled_ = true;
   bool expect_enqueue = false;
   bool expect_drop = false;
 
+  if (staged_) {
+    staged_ = false;
+    if (!staged_packet_.empty() && buffer_at_start_ < kWbufPackets) {
+      expect_enqueue = true;
+      Buffered buffered;
+      buffered.packet = staged_packet_;
+      buffered.enqueue_cycle = now_;
+      buffer_.push_back(buffered);
+      recent_.accept(staged_packet_, now_);
+    } else if (!staged_packet_.empty()) {
+      expect_drop = true;
+      dropped_++;
+    }
+  }
+
+  unsigned retired = 0;
   if (!jobs_.empty() && jobs_.front().due == now_) {
     TrainJob job = jobs_.front();
     jobs_.pop_front();
-    Packet packet = train(job.block, job.outcome, recent_, lfsr_);
-    if (!packet.empty() && buffer_at_start_ < kWbufPackets) {
-      expect_enqueue = true;
-      buffer_.push_back({packet, now_, false, false});
-      recent_.accept(packet);
-    } else if (!packet.empty()) {
-      expect_drop = true;
-      dropped_++;
+    staged_ = true;
+    staged_packet_ = train(job.block, job.outcome, recent_, lfsr_, usealt_[job.block.tid]);
+    retired = retired_cond(job.block, job.outcome);
+  }
+  if (age_enable_) {
+    age_count_ += retired;
+    if (age_count_ >= (uint64_t(1) << age_period_)) {
+      age_count_ = 0;
+      age_trigger_ = true;
     }
   }
 
@@ -268,6 +433,13 @@ int Model::settle_packet(bool enqueued, bool dropped) {
   };
   return check(enqueued == expect_enqueue && dropped == expect_drop, "packet",
                text(expect_enqueue, expect_drop), text(enqueued, dropped));
+}
+
+const Model::Buffered *Model::tage_writer(unsigned table) const {
+  if (buffer_.empty()) return nullptr;
+  const Buffered &oldest = buffer_.front();
+  if (oldest.enqueue_cycle >= now_) return nullptr;
+  return oldest.packet.tage[table].valid && !oldest.tage_done[table] ? &oldest : nullptr;
 }
 
 const Model::Buffered *Model::writer(bool btb) const {
@@ -280,6 +452,7 @@ const Model::Buffered *Model::writer(bool btb) const {
 }
 
 int Model::btb_write(unsigned way_enable, unsigned row, u128 data, u128 mask, bool sweep) {
+  advance();
   way_enable &= 15;
   data &= kEntryMask;
   mask &= kEntryMask;
@@ -327,6 +500,8 @@ int Model::btb_write(unsigned way_enable, unsigned row, u128 data, u128 mask, bo
 }
 
 int Model::bim_write(unsigned row, uint64_t data, uint64_t mask, bool sweep) {
+  advance();
+
   // Initialization sweep
   if (sweep) {
     if (sweep_bim_rows_ == kBimRows) return mismatch("bim sweep", "no write after last row", dec(row));
@@ -366,7 +541,64 @@ int Model::bim_write(unsigned row, uint64_t data, uint64_t mask, bool sweep) {
   return 0;
 }
 
+int Model::tage_write(unsigned table, unsigned row, uint64_t data, uint64_t mask, unsigned source) {
+  advance();
+  data &= kTageRowMask;
+  mask &= kTageRowMask;
+  if (table < 1 || table > kTageTables) return mismatch("tage write", "table 1 to 7", dec(table));
+  unsigned index = table - 1;
+  std::string what = "tage write T" + dec(table);
+  std::string seen = "row " + dec(row) + " source " + dec(source);
+  if (tage_written_[index]) return mismatch(what, "one write per table per cycle", seen);
+  tage_written_[index] = 1 + source;
+  uint64_t &stored = tables_.tage[index][row % kTageRows];
+
+  // Initialization sweep
+  if (source == kSourceInit) {
+    unsigned &rows = sweep_tage_rows_[index];
+    if (rows == kTageRows) return mismatch(what + " sweep", "no write after last row", dec(row));
+    int result = check(row == rows, what + " sweep row", dec(rows), dec(row));
+    if (!result) result = check(mask == kTageRowMask, what + " sweep mask", hex(kTageRowMask), hex(mask));
+    if (!result) result = check(data == kTageRowInit, what + " sweep data", hex(kTageRowInit), hex(data));
+    if (result) return result;
+    stored = kTageRowInit;
+    rows++;
+    return 0;
+  }
+  if (!sweep_done()) return mismatch(what, "none during sweep", seen);
+  if (read_row(index, row)) return mismatch(what, "no write to the row read in s1", seen);
+
+  // Aging sweep
+  if (source == kSourceAging) {
+    if (!age_running_ || age_start_ > now_) return mismatch(what, "no aging sweep", seen);
+    if (age_done(index)) return mismatch(what + " aging", "table done", seen);
+    uint64_t column = (uint64_t(1) << age_column_) | (uint64_t(1) << (age_column_ + kTageEntryWidth));
+    int result = check(row == age_pointer_[index], what + " aging row", dec(age_pointer_[index]), dec(row));
+    if (!result) result = check(mask == column, what + " aging mask", hex(column), hex(mask));
+    if (!result) result = check((data & mask) == 0, what + " aging data", "0x0", hex(data & mask));
+    if (result) return result;
+    stored &= ~column;
+    aged_rows_.push_back({index, row});
+    age_pointer_[index]++;
+    return 0;
+  }
+
+  // Training write of the oldest buffered packet
+  if (source != kSourceBuffer) return mismatch(what, "source 0 to 2", dec(source));
+  if (!tage_writer(index)) return mismatch(what, "none pending", seen);
+  const TageWrite &expected = buffer_.front().packet.tage[index];
+  int result = check(row == expected.row(), what + " row", dec(expected.row()), dec(row));
+  if (!result) result = check(mask == expected.row_mask(), what + " mask", hex(expected.row_mask()), hex(mask));
+  if (!result) result = check(((data ^ expected.row_data()) & mask) == 0, what + " data",
+                              hex(expected.row_data()), hex(data & mask));
+  if (result) return result;
+  stored = (stored & ~expected.row_mask()) | (expected.row_data() & expected.row_mask());
+  buffer_.front().tage_done[index] = true;
+  return 0;
+}
+
 int Model::resolve(const ResolveEvent &event) {
+  advance();
   unsigned handle = event.handle % kFtqEntries;
   if (!live(event.tid % kThreads, handle)) {
     protocol_error(kErrHandle);
@@ -384,6 +616,7 @@ int Model::resolve(const ResolveEvent &event) {
 }
 
 int Model::flush(const FlushEvent &event) {
+  advance();
   unsigned tid = event.tid % kThreads;
   unsigned handle = event.handle % kFtqEntries;
   Thread &thread = threads_[tid];
@@ -391,6 +624,7 @@ int Model::flush(const FlushEvent &event) {
 
   // Restart
   if (record.kind == kRestart) {
+    leave(thread, thread.in_flight.size() + thread.ring.size(), now_ + 1);
     thread.in_flight.clear();
     for (unsigned held : thread.ring) discard(held);
     thread.ring.clear();
@@ -407,11 +641,13 @@ int Model::flush(const FlushEvent &event) {
     return 0;
   }
 
-  // Kill and discard younger blocks
+  // Kill and discard younger blocks, which count until the processing cycle
+  leave(thread, thread.in_flight.size(), now_ + 1);
   thread.in_flight.clear();
   while (thread.ring.back() != handle) {
     discard(thread.ring.back());
     thread.ring.pop_back();
+    leave(thread, 1, now_ + 1);
   }
 
   // Cut and record
@@ -440,6 +676,7 @@ int Model::flush(const FlushEvent &event) {
 }
 
 int Model::retire(unsigned tid, unsigned handle, unsigned count) {
+  advance();
   tid %= kThreads;
   handle %= kFtqEntries;
   Thread &thread = threads_[tid];
@@ -455,16 +692,18 @@ int Model::retire(unsigned tid, unsigned handle, unsigned count) {
   Entry &entry = entries_[handle];
   thread.ring.pop_front();
   discard(handle);
-  jobs_.push_back({entry.block, entry.outcome, now_ + 3});
+  leave(thread, 1, now_ + 1);
+  jobs_.push_back({entry.block, entry.outcome, now_ + 2});
   count_retire(thread.stats, entry.block, entry.outcome, count);
   return 0;
 }
 
 int Model::end_cycle() {
+  advance();
   int result = 0;
   if (!packet_settled_) result |= settle_packet(false, false);
 
-  // Allocations that did not happen
+  // Allocations, reads and overrides that did not happen
   for (unsigned tid = 0; tid < kThreads; tid++) {
     Thread &thread = threads_[tid];
     while (!thread.in_flight.empty() && thread.in_flight.front().grant_cycle + 3 <= now_) {
@@ -474,22 +713,80 @@ int Model::end_cycle() {
       thread.in_flight.pop_front();
     }
   }
+  if (read_.valid && !read_seen_) result |= mismatch("tage read", "read", "none");
+  if (override_due_ && !override_seen_) {
+    result |= mismatch(thread_name("override", override_tid_), "override", "none");
+  }
 
-  // Buffered writes that could have gone
+  // Buffered writes that could have gone. Any of them waiting for a read makes the cycle blocked.
+  bool blocked = false;
   if (!buffer_.empty() && buffer_.front().enqueue_cycle < now_) {
     Buffered &oldest = buffer_.front();
     const Packet &packet = oldest.packet;
-    if (packet.btb.valid && !oldest.btb_done &&
-        !(granted_ && btb_set(grant_pc_, grant_tid_) == packet.btb.set)) {
-      result |= mismatch("btb write", "row " + dec(packet.btb.set) + " way " + dec(packet.btb.way), "none");
+    if (packet.btb.valid && !oldest.btb_done) {
+      if (granted_ && btb_set(grant_pc_, grant_tid_) == packet.btb.set) {
+        blocked = true;
+      } else {
+        result |= mismatch("btb write", "row " + dec(packet.btb.set) + " way " + dec(packet.btb.way), "none");
+      }
     }
-    if (packet.bim.valid && !oldest.bim_done &&
-        !(granted_ && bim_row(bim_index(grant_pc_, grant_tid_)) == packet.bim.row())) {
-      result |= mismatch("bim write", "row " + dec(packet.bim.row()), "none");
+    if (packet.bim.valid && !oldest.bim_done) {
+      if (granted_ && bim_row(bim_index(grant_pc_, grant_tid_)) == packet.bim.row()) {
+        blocked = true;
+      } else {
+        result |= mismatch("bim write", "row " + dec(packet.bim.row()), "none");
+      }
     }
-    bool btb_finished = !packet.btb.valid || oldest.btb_done;
-    bool bim_finished = !packet.bim.valid || oldest.bim_done;
-    if (btb_finished && bim_finished) buffer_.pop_front();
+    for (unsigned table = 0; table < kTageTables; table++) {
+      const TageWrite &write = packet.tage[table];
+      if (!write.valid || oldest.tage_done[table]) continue;
+      if (read_row(table, write.row())) {
+        blocked = true;
+      } else {
+        result |= mismatch("tage write T" + dec(table + 1), "row " + dec(write.row()), "none");
+      }
+    }
+    if (oldest.finished()) buffer_.pop_front();
+  }
+
+  // Aging rows that could have been written
+  if (age_running_ && age_start_ <= now_) {
+    bool finished = true;
+    for (unsigned table = 0; table < kTageTables; table++) {
+      if (age_done(table)) continue;
+      if (!tage_written_[table]) {
+        if (read_row(table, age_pointer_[table])) {
+          blocked = true;
+        } else {
+          result |= mismatch("tage write T" + dec(table + 1) + " aging", "row " + dec(age_pointer_[table]), "none");
+        }
+      }
+      finished &= age_done(table);
+    }
+    if (finished) age_running_ = false;
+  }
+
+  // Rows written by the aging sweep clear their column in records held at the start of the cycle
+  for (const auto &aged : aged_rows_) recent_.clear_column(aged.first, aged.second, age_column_, now_);
+
+  // A sweep requested in u2 starts next cycle unless one is running
+  if (age_trigger_) {
+    age_trigger_ = false;
+    bool running = age_running_ || !aged_rows_.empty();
+    if (!running) {
+      age_running_ = true;
+      age_start_ = now_ + 1;
+      age_pointer_.fill(0);
+      age_column_ = age_next_column_;
+      age_next_column_ ^= 1;
+    }
+  }
+
+  // Wait bound
+  if (now_ == stall_cycle_ || !blocked) {
+    blocked_cycles_ = 0;
+  } else if (++blocked_cycles_ == kWaitLimit) {
+    stall_cycle_ = now_ + 1;
   }
 
   // Sweep keeps one row per cycle once it has started
@@ -500,7 +797,16 @@ int Model::end_cycle() {
     if (!sweep_bim_seen_ && sweep_bim_rows_ < kBimRows) {
       result |= mismatch("bim sweep", "row " + dec(sweep_bim_rows_), "none");
     }
+    for (unsigned table = 0; table < kTageTables; table++) {
+      if (tage_written_[table] != 1 + kSourceInit && sweep_tage_rows_[table] < kTageRows) {
+        result |= mismatch("tage write T" + dec(table + 1) + " sweep", "row " + dec(sweep_tage_rows_[table]),
+                           "none");
+      }
+    }
   }
+
+  age_enable_ = next_age_enable_;
+  age_period_ = next_age_period_;
   return result;
 }
 

@@ -6,6 +6,8 @@
 #include <cstdint>
 #include <deque>
 #include <string>
+#include <utility>
+#include <vector>
 
 #include "hc_rules.h"
 
@@ -42,7 +44,12 @@ constexpr unsigned kCounters = 15;
 constexpr unsigned kErrHandle = 1u << 1;
 constexpr unsigned kErrOrder = 1u << 2;
 constexpr unsigned kCtrlPredEn = 1u << 0;
+constexpr unsigned kCtrlTageEn = 1u << 1;
 constexpr unsigned kCtrlRasEn = 1u << 2;
+constexpr unsigned kCtrlAgeEn = 1u << 3;
+
+// Source of a tagged table write
+enum TageSource : unsigned { kSourceBuffer = 0, kSourceAging, kSourceInit };
 
 class Model {
  public:
@@ -51,18 +58,23 @@ class Model {
   void reset();
   int cycle(int64_t number);
   int ctrl_write(unsigned ctrl);
+  int age_period(unsigned period);
+  int tage_read(bool valid, const std::array<unsigned, kTageTables> &rows);
+  int override_event(unsigned tid);
   int grant(unsigned tid, uint64_t pc);
   int alloc(unsigned tid, unsigned handle);
   int fetch(const FetchEvent &event);
   int packet(bool enqueued, bool dropped);
   int btb_write(unsigned way_enable, unsigned row, u128 data, u128 mask, bool sweep);
   int bim_write(unsigned row, uint64_t data, uint64_t mask, bool sweep);
+  int tage_write(unsigned table, unsigned row, uint64_t data, uint64_t mask, unsigned source);
   int resolve(const ResolveEvent &event);
   int flush(const FlushEvent &event);
   int retire(unsigned tid, unsigned handle, unsigned count);
   int end_cycle();
 
   uint64_t counter(unsigned index) const;
+  unsigned usealt(unsigned tid) const { return usealt_start_[tid % kThreads]; }
   unsigned status_errors() const { return errors_; }
   void clear_errors(unsigned w1c) { errors_ &= ~w1c; }
 
@@ -73,15 +85,23 @@ class Model {
   bool sweep_done() const;
   const Tables &tables() const { return tables_; }
 
-  // The self-test preloads BTB entries and watches the stacks through these
+  // The self-test preloads table entries and watches thread state through these
   Tables &tables() { return tables_; }
   const ReturnStack &stack(unsigned tid) const { return threads_[tid % kThreads].stack; }
+  const History &history(unsigned tid) const { return threads_[tid % kThreads].history; }
+  uint64_t next_pc(unsigned tid) const { return threads_[tid % kThreads].next_pc; }
+  bool aging() const { return age_running_; }
+  unsigned aging_column() const { return age_column_; }
+
+  // Rows the s1 read of this cycle must show, for flows that are not about the read
+  bool expected_read(std::array<unsigned, kTageTables> &rows);
 
  private:
   struct InFlight {
     Block block;
     Checkpoint checkpoint;
     int64_t grant_cycle = 0;
+    bool overridden = false;
   };
 
   struct Entry {
@@ -104,6 +124,13 @@ class Model {
     std::deque<unsigned> ring;
     int64_t blocked_cycle = -1;
     ThreadStats stats;
+
+    // Blocks and entries that still count for credit, by last counted cycle
+    std::deque<int64_t> leaving;
+
+    // The s1 stack operation lands one cycle after the model's grant
+    ReturnStack stack_before_grant;
+    int64_t grant_cycle = -1;
   };
 
   struct TrainJob {
@@ -117,6 +144,15 @@ class Model {
     int64_t enqueue_cycle = 0;
     bool btb_done = false;
     bool bim_done = false;
+    std::array<bool, kTageTables> tage_done{};
+
+    bool finished() const;
+  };
+
+  struct ReadRows {
+    bool valid = false;
+    int64_t cycle = 0;
+    std::array<unsigned, kTageTables> rows{};
   };
 
   int mismatch(const std::string &what, const std::string &expected, const std::string &seen);
@@ -125,9 +161,15 @@ class Model {
   bool live(unsigned tid, unsigned handle) const;
   unsigned usage(unsigned tid) const;
   void discard(unsigned handle);
+  void leave(Thread &thread, size_t count, int64_t until);
+  void advance();
+  void apply_override(unsigned tid);
   int settle_packet(bool enqueued, bool dropped);
   void protocol_error(unsigned bit);
   const Buffered *writer(bool btb) const;
+  const Buffered *tage_writer(unsigned table) const;
+  bool read_row(unsigned table, unsigned row) const;
+  bool age_done(unsigned table) const { return age_pointer_[table] >= kTageRows; }
 
   Tables tables_;
   std::array<Thread, kThreads> threads_;
@@ -138,14 +180,43 @@ class Model {
   uint16_t lfsr_ = kLfsrSeed;
   bool pred_enable_ = true;
   bool ras_enable_ = true;
+  bool tage_enable_ = true;
+  std::array<unsigned, kThreads> usealt_{kUseAltReset, kUseAltReset, kUseAltReset, kUseAltReset};
+
+  // AGE_EN and AGE_PERIOD take effect in the cycle after the write
+  bool age_enable_ = true;
+  unsigned age_period_ = kAgePeriodReset;
+  bool next_age_enable_ = true;
+  unsigned next_age_period_ = kAgePeriodReset;
 
   uint64_t dropped_ = 0;
+  uint64_t overrides_ = 0;
   uint64_t proto_errors_ = 0;
   unsigned errors_ = 0;
 
   unsigned sweep_btb_rows_ = 0;
   unsigned sweep_bim_rows_ = 0;
+  std::array<unsigned, kTageTables> sweep_tage_rows_{};
   bool sweep_done_at_start_ = false;
+
+  // Training between u2 and u3
+  bool staged_ = false;
+  Packet staged_packet_;
+
+  // Aging
+  uint64_t age_count_ = 0;
+  bool age_trigger_ = false;
+  bool age_running_ = false;
+  int64_t age_start_ = 0;
+  unsigned age_column_ = 7;
+  unsigned age_next_column_ = 7;
+  std::array<unsigned, kTageTables> age_pointer_{};
+
+  // Write wait bound
+  unsigned blocked_cycles_ = 0;
+  int64_t stall_cycle_ = -1;
+
+  ReadRows next_read_;
 
   // This cycle
   int64_t now_ = 0;
@@ -162,6 +233,15 @@ class Model {
   bool bim_written_ = false;
   bool sweep_btb_seen_ = false;
   bool sweep_bim_seen_ = false;
+  bool advanced_ = false;
+  std::array<unsigned, kThreads> usealt_start_{kUseAltReset, kUseAltReset, kUseAltReset, kUseAltReset};
+  ReadRows read_;
+  bool read_seen_ = false;
+  bool override_due_ = false;
+  unsigned override_tid_ = 0;
+  bool override_seen_ = false;
+  std::array<unsigned, kTageTables> tage_written_{};  // 1 + source, 0 for none
+  std::vector<std::pair<unsigned, unsigned>> aged_rows_;
 };
 
 }  // namespace hc

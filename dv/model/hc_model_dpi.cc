@@ -25,6 +25,17 @@ int hcm_cycle(long long cycle) { return model.cycle(cycle); }
 
 int hcm_ctrl_write(int ctrl) { return model.ctrl_write(unsigned(ctrl)); }
 
+int hcm_age_period(int period) { return model.age_period(unsigned(period)); }
+
+int hcm_tage_read(int row_valid, const svBitVecVal *rows) {
+  std::array<unsigned, hc::kTageTables> row{};
+  hc::u128 packed = to_u128(rows, 10 * hc::kTageTables);
+  for (unsigned table = 0; table < hc::kTageTables; table++) row[table] = unsigned(packed >> (10 * table)) & 1023;
+  return model.tage_read(row_valid != 0, row);
+}
+
+int hcm_override(int tid) { return model.override_event(unsigned(tid)); }
+
 int hcm_grant(int tid, long long pc) { return model.grant(unsigned(tid), uint64_t(pc)); }
 
 int hcm_alloc(int tid, int handle) { return model.alloc(unsigned(tid), unsigned(handle)); }
@@ -59,6 +70,11 @@ int hcm_bim_write(int row, const svBitVecVal *data, const svBitVecVal *mask, int
                          sweep != 0);
 }
 
+int hcm_tage_write(int table, int row, const svBitVecVal *data, const svBitVecVal *mask, int source) {
+  return model.tage_write(unsigned(table), unsigned(row), uint64_t(to_u128(data, 44)),
+                          uint64_t(to_u128(mask, 44)), unsigned(source));
+}
+
 int hcm_resolve(int tid, int handle, int offset, int, int, int taken, long long) {
   hc::ResolveEvent event;
   event.tid = unsigned(tid);
@@ -90,6 +106,8 @@ int hcm_retire(int tid, int handle, int count) {
 int hcm_end_cycle(void) { return model.end_cycle(); }
 
 long long hcm_counter(int index) { return (long long)model.counter(unsigned(index)); }
+
+long long hcm_usealt(int tid) { return (long long)model.usealt(unsigned(tid)); }
 
 int hcm_status_errors(void) { return int(model.status_errors()); }
 

@@ -1,8 +1,19 @@
-// Immediate-update baseline with the return stack on: hc_model_run NAME... (reads NAME.btr and NAME.img)
+// Immediate-update baseline with TAGE and the return stack on: hc_model_run NAME... (reads NAME.btr and NAME.img)
 #include <cstdio>
 #include <string>
+#include <vector>
 
 #include "hc_trace.h"
+
+namespace {
+
+std::string mpki(double value) {
+  char text[32];
+  std::snprintf(text, sizeof text, "%.3f", value);
+  return text;
+}
+
+}  // namespace
 
 int main(int argc, char **argv) {
   if (argc < 2) {
@@ -13,6 +24,7 @@ int main(int argc, char **argv) {
   std::printf("%-24s %12s %12s %12s %12s %10s %10s %10s\n", "trace", "instructions", "cond",
               "cond_seen", "cond_misp", "cond_mpki", "returns", "ret_misp");
   int status = 0;
+  std::vector<std::string> results;
   for (int arg = 1; arg < argc; arg++) {
     std::string name = argv[arg];
     hc::Trace trace;
@@ -34,6 +46,12 @@ int main(int argc, char **argv) {
                 static_cast<unsigned long long>(result.stats.mispredicted), result.cond_mpki(),
                 static_cast<unsigned long long>(result.returns),
                 static_cast<unsigned long long>(result.returns_mispredicted));
+    results.push_back("mpki " + label + " " + std::to_string(result.cond_branches) + " " +
+                      std::to_string(result.stats.mispredicted) + " " +
+                      std::to_string(result.instructions) + " " + mpki(result.cond_mpki()));
   }
+
+  // One line per trace for scripts: trace, conditional branches, mispredictions, instructions, MPKI
+  for (const std::string &line : results) std::printf("%s\n", line.c_str());
   return status;
 }

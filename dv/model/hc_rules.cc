@@ -34,6 +34,26 @@ unsigned window_slots(u128 entry, unsigned start, std::array<unsigned, 2> &phys)
   return count;
 }
 
+// Cuts the block at the first taken window slot
+void shape_block(Block &block, const std::array<bool, 2> &taken) {
+  block.slots = 0;
+  block.slot = {};
+  block.end_offset = kLastOffset;
+  block.taken = false;
+  block.next_pc = next_window(block.start_pc);
+  for (unsigned i = 0; i < block.window_slots; i++) {
+    const WindowSlot &window = block.window[i];
+    block.slot[i] = BlockSlot{window.offset, window.type, window.rvc, taken[i], window.phys};
+    block.slots = i + 1;
+    if (taken[i]) {
+      block.end_offset = window.offset;
+      block.taken = true;
+      block.next_pc = window.target;
+      return;
+    }
+  }
+}
+
 }  // namespace
 
 Slot get_slot(u128 entry, unsigned index) {
@@ -101,18 +121,156 @@ uint16_t lfsr_next(uint16_t lfsr) {
   return uint16_t((lfsr >> 1) ^ ((lfsr & 1) ? kLfsrTaps : 0));
 }
 
-unsigned counter_step(unsigned counter, bool taken) {
-  if (taken) return counter < 3 ? counter + 1 : 3;
+unsigned counter_step(unsigned counter, bool taken) { return saturating_step(counter, taken, 3); }
+
+unsigned saturating_step(unsigned counter, bool up, unsigned max) {
+  if (up) return counter < max ? counter + 1 : max;
   return counter > 0 ? counter - 1 : 0;
+}
+
+uint32_t tage_set_ctr(uint32_t entry, unsigned phys, unsigned value) {
+  unsigned lsb = phys ? kTageCtr1Lsb : kTageCtr0Lsb;
+  return (entry & ~(7u << lsb)) | ((value & 7) << lsb);
+}
+
+uint32_t tage_set_u(uint32_t entry, unsigned value) {
+  return (entry & ~(3u << kTageULsb)) | ((value & 3) << kTageULsb);
+}
+
+uint32_t tage_new_entry(unsigned tag, unsigned tid, unsigned phys, bool taken) {
+  uint32_t entry = (uint32_t(tag & 0xFFF) << kTageTagLsb) | (uint32_t(tid & 3) << kTageTidLsb);
+  entry = tage_set_ctr(entry, 0, 3);
+  entry = tage_set_ctr(entry, 1, 3);
+  return tage_set_ctr(entry, phys, taken ? 4 : 3);
 }
 
 Tables::Tables() {
   for (auto &way : btb) way.fill(0);
   bim.fill(kBimInitRow);
+  for (auto &table : tage) table.fill(kTageRowInit);
 }
 
 unsigned Tables::bim_entry(unsigned index) const {
   return unsigned(bim[bim_row(index)] >> (4 * (index & 15))) & 15;
+}
+
+uint32_t Tables::tage_entry(unsigned table, unsigned index) const {
+  return uint32_t(tage[table][(index >> 1) % kTageRows] >> ((index & 1) * kTageEntryWidth)) &
+         kTageEntryMask;
+}
+
+// Folds
+
+unsigned fold_push(unsigned fold, unsigned width, unsigned length, bool in, bool out) {
+  unsigned mask = (1u << width) - 1;
+  unsigned rotated = ((fold << 1) | (fold >> (width - 1))) & mask;
+  return rotated ^ unsigned(in) ^ (unsigned(out) << (length % width));
+}
+
+unsigned fresh_fold(const History &history, unsigned width, unsigned length) {
+  unsigned fold = 0;
+  for (unsigned age = 0; age < length; age++) {
+    if (history.newest(age)) fold ^= 1u << (age % width);
+  }
+  return fold;
+}
+
+Folds fresh_folds(const History &history) {
+  Folds folds;
+  for (unsigned table = 0; table < kTageTables; table++) {
+    unsigned length = kHistoryLength[table];
+    folds.index[table] = fresh_fold(history, kFoldIndexWidth, length);
+    folds.tag1[table] = fresh_fold(history, kFoldTag1Width, length);
+    folds.tag2[table] = fresh_fold(history, kFoldTag2Width, length);
+  }
+  return folds;
+}
+
+// Hashes
+
+unsigned tage_index(uint64_t pc, unsigned tid, unsigned fold, unsigned path, unsigned table) {
+  unsigned low = unsigned(path) & 0x7FF;
+  unsigned rotated = table ? ((low << table) | (low >> (11 - table))) & 0x7FF : low;
+  return unsigned(slice(pc, 15, 5) ^ slice(pc, 26, 16)) ^ fold ^ rotated ^ ((tid & 3) << 9);
+}
+
+unsigned tage_tag_hash(uint64_t pc, unsigned fold1, unsigned fold2) {
+  return unsigned(slice(pc, 16, 5) ^ slice(pc, 28, 17)) ^ fold1 ^ ((fold2 << 1) & 0xFFF);
+}
+
+void tage_hash(Block &block, const Folds &folds, unsigned path, bool enabled) {
+  TageSnapshot &tage = block.snapshot.tage;
+  tage.enabled = enabled;
+  for (unsigned table = 0; table < kTageTables; table++) {
+    tage.index[table] = tage_index(block.start_pc, block.tid, folds.index[table], path, table);
+    tage.tag[table] = tage_tag_hash(block.start_pc, folds.tag1[table], folds.tag2[table]);
+  }
+}
+
+void tage_read(Block &block, const Tables &tables) {
+  TageSnapshot &tage = block.snapshot.tage;
+  for (unsigned table = 0; table < kTageTables; table++) {
+    tage.entry[table] = tables.tage_entry(table, tage.index[table]);
+  }
+}
+
+bool tage_final(Block &block, unsigned usealt) {
+  TageSnapshot &tage = block.snapshot.tage;
+
+  // Hits, provider and alternate
+  tage.hits = 0;
+  tage.provider = 0;
+  tage.alternate = 0;
+  for (unsigned table = kTageTables; table-- > 0;) {
+    uint32_t entry = tage.entry[table];
+    if (tage_tag(entry) != tage.tag[table] || tage_tid(entry) != block.tid) continue;
+    tage.hits |= 1u << table;
+    if (!tage.provider) {
+      tage.provider = table + 1;
+    } else if (!tage.alternate) {
+      tage.alternate = table + 1;
+    }
+  }
+
+  // Final directions of the window slots
+  std::array<bool, 2> taken{};
+  std::array<bool, 2> provider_taken{}, alternate_taken{}, provider_new{};
+  for (unsigned i = 0; i < block.window_slots; i++) {
+    const WindowSlot &window = block.window[i];
+    if (window.type != kCond) {
+      taken[i] = true;
+      continue;
+    }
+    provider_taken[i] = alternate_taken[i] = window.bim_taken;
+    if (tage.provider) {
+      uint32_t provider = tage.entry[tage.provider - 1];
+      unsigned counter = tage_ctr(provider, window.phys);
+      provider_taken[i] = counter >= 4;
+      if (tage.alternate) alternate_taken[i] = tage_ctr(tage.entry[tage.alternate - 1], window.phys) >= 4;
+      provider_new[i] = (counter == 3 || counter == 4) && tage_u(provider) == 0;
+    }
+    bool use_alternate = provider_new[i] && usealt >= 8;
+    taken[i] = !tage.enabled || !tage.provider ? window.bim_taken
+               : use_alternate                 ? alternate_taken[i]
+                                               : provider_taken[i];
+  }
+
+  // Final block, and the snapshot directions of its slots
+  unsigned fast_end = block.end_offset;
+  bool fast_taken = block.taken;
+  shape_block(block, taken);
+  tage.provider_taken = {};
+  tage.alternate_taken = {};
+  tage.provider_new = {};
+  tage.final_taken = {};
+  for (unsigned i = 0; i < block.slots; i++) {
+    if (block.slot[i].type != kCond) continue;
+    tage.provider_taken[i] = provider_taken[i];
+    tage.alternate_taken[i] = alternate_taken[i];
+    tage.provider_new[i] = provider_new[i];
+    tage.final_taken[i] = taken[i];
+  }
+  return block.end_offset != fast_end || block.taken != fast_taken;
 }
 
 Block predict(const Tables &tables, unsigned tid, uint64_t pc, bool enabled,
@@ -137,31 +295,34 @@ Block predict(const Tables &tables, unsigned tid, uint64_t pc, bool enabled,
   }
   snap.bim_entry = tables.bim_entry(bim_index(pc, tid));
 
-  // Slot order and directions
+  // Window slots and fast directions. With the predictor disabled the
+  // snapshot keeps the true lookup, but no slot is used.
   std::array<unsigned, 2> phys{};
-  // With the predictor disabled the snapshot keeps the true lookup, but no slot is used
-  unsigned candidates = enabled && snap.hit ? window_slots(snap.entry, pc_offset(pc), phys) : 0;
-  for (unsigned i = 0; i < candidates; i++) {
+  block.window_slots = enabled && snap.hit ? window_slots(snap.entry, pc_offset(pc), phys) : 0;
+  std::array<bool, 2> taken{};
+  for (unsigned i = 0; i < block.window_slots; i++) {
     Slot slot = get_slot(snap.entry, phys[i]);
-    BlockSlot &out = block.slot[i];
-    out.offset = slot.offset;
-    out.type = slot.type;
-    out.rvc = slot.rvc;
-    out.phys = phys[i];
-    out.taken = slot.type != kCond || ((snap.bim_entry >> (2 * phys[i] + 1)) & 1);
-    block.slots = i + 1;
-    if (out.taken) {
-      block.end_offset = slot.offset;
-      block.taken = true;
-      block.next_pc = stack && slot.type == kReturn ? stack->top() : rebuild_target(pc, slot);
-      return block;
-    }
+    WindowSlot &window = block.window[i];
+    window.offset = slot.offset;
+    window.type = slot.type;
+    window.rvc = slot.rvc;
+    window.phys = phys[i];
+    window.target = stack && slot.type == kReturn ? stack->top() : rebuild_target(pc, slot);
+    window.bim_taken = (snap.bim_entry >> (2 * phys[i] + 1)) & 1;
+    taken[i] = slot.type != kCond || window.bim_taken;
   }
-  block.next_pc = next_window(pc);
+  shape_block(block, taken);
   return block;
 }
 
 void History::push(bool taken) {
+  for (unsigned table = 0; table < kTageTables; table++) {
+    unsigned length = kHistoryLength[table];
+    bool out = bits[(head + kGhrBits - length) % kGhrBits];
+    folds.index[table] = fold_push(folds.index[table], kFoldIndexWidth, length, taken, out);
+    folds.tag1[table] = fold_push(folds.tag1[table], kFoldTag1Width, length, taken, out);
+    folds.tag2[table] = fold_push(folds.tag2[table], kFoldTag2Width, length, taken, out);
+  }
   bits[head] = taken;
   head = (head + 1) % kGhrBits;
 }
@@ -172,7 +333,10 @@ void History::shift_path(uint64_t branch_pc) {
 }
 
 Checkpoint push_block(History &history, const Block &block) {
-  Checkpoint checkpoint{history.head, history.path};
+  Checkpoint checkpoint;
+  checkpoint.head = history.head;
+  checkpoint.path = history.path;
+  checkpoint.folds = history.folds;
   for (unsigned i = 0; i < block.slots; i++) {
     if (block.slot[i].type == kCond) history.push(block.slot[i].taken);
   }
@@ -192,6 +356,19 @@ void repair(History &history, const Checkpoint &checkpoint, const Block &block,
   if (flush.kind == kMispredict && flush.taken) {
     history.shift_path(window_pc(block.start_pc, flush.offset));
   }
+
+  // The design refolds in the next cycle, before the thread can read its folds
+  history.folds = fresh_folds(history);
+}
+
+Block predict_final(const Tables &tables, unsigned tid, uint64_t pc, bool enabled,
+                    const ReturnStack *stack, const History &history, bool tage_enabled,
+                    unsigned usealt) {
+  Block block = predict(tables, tid, pc, enabled, stack);
+  tage_hash(block, history.folds, history.path, tage_enabled);
+  tage_read(block, tables);
+  tage_final(block, usealt);
+  return block;
 }
 
 void ReturnStack::push(uint64_t address) {
@@ -250,7 +427,22 @@ u128 btb_compare_mask(const BtbWrite &write) {
   return care;
 }
 
-void RecentRows::accept(const Packet &packet) {
+bool Packet::empty() const {
+  if (btb.valid || bim.valid) return false;
+  for (const TageWrite &write : tage) {
+    if (write.valid) return false;
+  }
+  return true;
+}
+
+void RecentRows::accept(const Packet &packet, int64_t cycle) {
+  for (unsigned table = 0; table < kTageTables; table++) {
+    const TageWrite &write = packet.tage[table];
+    if (!write.valid) continue;
+    auto &records = tage_records_[table];
+    records.push_front({write.index, write.entry, cycle});
+    if (records.size() > kRecentRows) records.pop_back();
+  }
   if (packet.btb.valid) {
     btb_records_.push_front({packet.btb.set, packet.btb.way, packet.btb.data});
     if (btb_records_.size() > kRecentRows) btb_records_.pop_back();
@@ -275,9 +467,29 @@ const unsigned *RecentRows::bim(unsigned index) const {
   return nullptr;
 }
 
+const uint32_t *RecentRows::tage(unsigned table, unsigned index) const {
+  for (const auto &record : tage_records_[table]) {
+    if (record.index == index) return &record.entry;
+  }
+  return nullptr;
+}
+
+void RecentRows::clear_column(unsigned table, unsigned row, unsigned column, int64_t before) {
+  for (auto &record : tage_records_[table]) {
+    if ((record.index >> 1) == row && record.cycle < before) record.entry &= ~(1u << column);
+  }
+}
+
 Packet train(const Block &block, const Outcome &outcome, const RecentRows &recent,
              uint16_t &lfsr) {
+  unsigned usealt = kUseAltReset;
+  return train(block, outcome, recent, lfsr, usealt);
+}
+
+Packet train(const Block &block, const Outcome &outcome, const RecentRows &recent,
+             uint16_t &lfsr, unsigned &usealt) {
   Packet packet;
+  bool btb_allocated = false;
   const Snapshot &snap = block.snapshot;
   const FlushRecord &record = outcome.record;
   unsigned set = btb_set(block.start_pc, block.tid);
@@ -379,7 +591,7 @@ Packet train(const Block &block, const Outcome &outcome, const RecentRows &recen
         if (!entry_valid(view[way])) victim = int(way);
       }
       write.way = victim >= 0 ? unsigned(victim) : unsigned(lfsr & 3);
-      lfsr = lfsr_next(lfsr);
+      btb_allocated = true;
       new_slot = 0;
       u128 entry = put_slot(0, 0, fresh);
       entry = set_field(entry, kTagLsb, kTagWidth, tag);
@@ -391,13 +603,81 @@ Packet train(const Block &block, const Outcome &outcome, const RecentRows &recen
   }
   if (write.valid) write.set = set;
 
+  // Tagged update, slot 0 first and slot 1 on what slot 0 left
+  const TageSnapshot &tage = snap.tage;
+  std::array<uint32_t, kTageTables> tage_base{};
+  for (unsigned table = 0; table < kTageTables; table++) {
+    const uint32_t *record = recent.tage(table, tage.index[table]);
+    tage_base[table] = record ? *record : tage.entry[table];
+  }
+  std::array<uint32_t, kTageTables> work = tage_base;
+  std::array<bool, kTageTables> allocated{};
+  bool attempt = false;
+  for (unsigned i = 0; tage.enabled && i < block.slots; i++) {
+    const BlockSlot &slot = block.slot[i];
+    if (slot.type != kCond || !outcome.resolved[i] || !outcome.cut.covers(slot.offset)) continue;
+    bool taken = outcome.taken[i];
+    unsigned provider = tage.provider;
+
+    // Provider
+    if (provider) {
+      uint32_t &entry = work[provider - 1];
+      if (tage_tag(entry) == tage.tag[provider - 1] && tage_tid(entry) == block.tid) {
+        entry = tage_set_ctr(entry, slot.phys, saturating_step(tage_ctr(entry, slot.phys), taken, 7));
+        if (tage.provider_taken[i] != tage.alternate_taken[i]) {
+          entry = tage_set_u(entry, saturating_step(tage_u(entry), tage.provider_taken[i] == taken, 3));
+          if (tage.provider_new[i]) {
+            usealt = saturating_step(usealt, tage.alternate_taken[i] == taken, kUseAltMax);
+          }
+        }
+      }
+    }
+
+    // Allocation above the provider
+    if (tage.final_taken[i] == taken || provider >= kTageTables) continue;
+    attempt = true;
+    std::array<unsigned, kTageTables> candidate{};
+    unsigned candidates = 0;
+    for (unsigned table = provider; table < kTageTables; table++) {
+      if (tage_u(work[table]) == 0) candidate[candidates++] = table;
+    }
+    if (candidates) {
+      unsigned chosen = candidate[candidates > 1 && (lfsr & 4) ? 1 : 0];
+      work[chosen] = tage_new_entry(tage.tag[chosen], block.tid, slot.phys, taken);
+      allocated[chosen] = true;
+    } else {
+      for (unsigned table = provider; table < kTageTables; table++) {
+        work[table] = tage_set_u(work[table], tage_u(work[table]) ? tage_u(work[table]) - 1 : 0);
+      }
+    }
+  }
+
+  const uint32_t field_masks[] = {7u << kTageCtr0Lsb, 7u << kTageCtr1Lsb, 3u << kTageULsb};
+  for (unsigned table = 0; table < kTageTables; table++) {
+    TageWrite &tage_write = packet.tage[table];
+    if (allocated[table]) {
+      tage_write.mask = kTageEntryMask;
+    } else {
+      for (uint32_t field : field_masks) {
+        if ((work[table] ^ tage_base[table]) & field) tage_write.mask |= field;
+      }
+    }
+    if (tage_write.mask) {
+      tage_write.valid = true;
+      tage_write.index = tage.index[table];
+      tage_write.entry = work[table];
+    }
+  }
+  if (btb_allocated || attempt) lfsr = lfsr_next(lfsr);
+
   // Bimodal update
   unsigned index = bim_index(block.start_pc, block.tid);
   const unsigned *newest = recent.bim(index);
   unsigned base = newest ? *newest : snap.bim_entry;
   std::array<unsigned, 2> counter{base & 3, (base >> 2) & 3};
   std::array<unsigned, 2> updated = counter;
-  for (unsigned i = 0; i < block.slots; i++) {
+  bool bim_step = !tage.enabled || tage.provider == 0;
+  for (unsigned i = 0; bim_step && i < block.slots; i++) {
     const BlockSlot &slot = block.slot[i];
     if (slot.type == kCond && outcome.resolved[i] && outcome.cut.covers(slot.offset)) {
       updated[slot.phys] = counter_step(counter[slot.phys], outcome.taken[i]);
@@ -426,23 +706,40 @@ void apply(Tables &tables, const Packet &packet) {
     uint64_t &row = tables.bim[packet.bim.row()];
     row = (row & ~packet.bim.row_mask()) | (packet.bim.row_data() & packet.bim.row_mask());
   }
+  for (unsigned table = 0; table < kTageTables; table++) {
+    const TageWrite &write = packet.tage[table];
+    if (!write.valid) continue;
+    uint64_t &row = tables.tage[table][write.row()];
+    row = (row & ~write.row_mask()) | (write.row_data() & write.row_mask());
+  }
+}
+
+void age_rows(Tables &tables, unsigned column) {
+  uint64_t clear = (uint64_t(1) << column) | (uint64_t(1) << (column + kTageEntryWidth));
+  for (auto &table : tables.tage) {
+    for (uint64_t &row : table) row &= ~clear;
+  }
+}
+
+unsigned retired_cond(const Block &block, const Outcome &outcome) {
+  unsigned cond = 0;
+  bool slot_at_record = false;
+  for (unsigned i = 0; i < block.slots; i++) {
+    const BlockSlot &slot = block.slot[i];
+    if (slot.type == kCond && outcome.resolved[i] && outcome.cut.covers(slot.offset)) cond++;
+    if (slot.offset == outcome.record.offset) slot_at_record = true;
+  }
+  const FlushRecord &record = outcome.record;
+  if (record.valid && record.kind == kMispredict && record.type == kCond && !slot_at_record) cond++;
+  return cond;
 }
 
 void count_retire(ThreadStats &stats, const Block &block, const Outcome &outcome,
                   unsigned count) {
   stats.retired += count;
-
-  bool slot_at_record = false;
-  for (unsigned i = 0; i < block.slots; i++) {
-    const BlockSlot &slot = block.slot[i];
-    if (slot.type == kCond && outcome.resolved[i] && outcome.cut.covers(slot.offset)) stats.cond++;
-    if (slot.offset == outcome.record.offset) slot_at_record = true;
-  }
-
+  stats.cond += retired_cond(block, outcome);
   const FlushRecord &record = outcome.record;
-  bool cond_mispredict = record.valid && record.kind == kMispredict && record.type == kCond;
-  if (cond_mispredict && !slot_at_record) stats.cond++;
-  if (cond_mispredict) stats.mispredicted++;
+  if (record.valid && record.kind == kMispredict && record.type == kCond) stats.mispredicted++;
 }
 
 }  // namespace hc

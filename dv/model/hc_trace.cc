@@ -143,15 +143,20 @@ bool read_image(const std::string &path, Image &image, std::string &error) {
   return true;
 }
 
-// Each correct-path block is predicted with the current tables and then
-// trained at once with its real outcome, as if it retired straight away.
-// The return stack is on and is repaired from the block's flush record.
+// Each correct-path block is predicted with the current tables, tagged
+// tables included, and then trained at once with its real outcome, as if it
+// retired straight away. History and return stack are repaired from the
+// block's flush record. An aging sweep clears its column in one step.
 bool run_baseline(const Trace &trace, const Image &image, BaselineResult &result,
                   std::string &error) {
   Tables tables;
   ReturnStack stack;
+  History history;
   RecentRows no_records;
   uint16_t lfsr = kLfsrSeed;
+  unsigned usealt = kUseAltReset;
+  uint64_t age_count = 0;
+  unsigned age_column = 7;
 
   result = BaselineResult();
   result.instructions = trace.end_count;
@@ -166,8 +171,8 @@ bool run_baseline(const Trace &trace, const Image &image, BaselineResult &result
   const size_t total = trace.branches.size();
 
   while (cursor < total) {
-    Block block = predict(tables, 0, pc, true, &stack);
-    Checkpoint checkpoint;
+    Block block = predict_final(tables, 0, pc, true, &stack, history, true, usealt);
+    Checkpoint checkpoint = push_block(history, block);
     stack_block(stack, block, checkpoint);
     Outcome outcome;
     uint64_t next = 0;
@@ -245,9 +250,20 @@ bool run_baseline(const Trace &trace, const Image &image, BaselineResult &result
       }
     }
 
-    if (outcome.record.valid) repair_stack(stack, checkpoint, block, outcome.record);
-    apply(tables, train(block, outcome, no_records, lfsr));
+    if (outcome.record.valid) {
+      repair(history, checkpoint, block, outcome.record);
+      repair_stack(stack, checkpoint, block, outcome.record);
+    }
+    apply(tables, train(block, outcome, no_records, lfsr, usealt));
     count_retire(result.stats, block, outcome, unsigned(count));
+
+    age_count += retired_cond(block, outcome);
+    if (age_count >= (uint64_t(1) << kAgePeriodReset)) {
+      age_count = 0;
+      age_rows(tables, age_column);
+      age_column ^= 1;
+      result.aging_sweeps++;
+    }
     result.blocks++;
     pc = next;
   }

@@ -40,6 +40,7 @@ struct BaselineResult {
   uint64_t blocks = 0;
   uint64_t returns = 0;
   uint64_t returns_mispredicted = 0;
+  uint64_t aging_sweeps = 0;
   ThreadStats stats;
 
   double cond_mpki() const;

@@ -55,10 +55,22 @@ void sweep(Model &model, int64_t &now) {
     int result = model.cycle(now++);
     result |= model.btb_write(15, row, 0, kEntryMask, true);
     if (row < kBimRows) result |= model.bim_write(row, kBimInitRow, ~uint64_t(0), true);
+    for (unsigned table = 1; table <= kTageTables; table++) {
+      result |= model.tage_write(table, row, kTageRowInit, kTageRowMask, kSourceInit);
+    }
     result |= model.end_cycle();
     EXPECT(result == 0);
   }
   EXPECT(model.sweep_done());
+}
+
+// Cycle start for flows that are about other events. They show the model the
+// s1 read it expects, and test_tage_read checks those rows against the hashes.
+int start_cycle(Model &model, int64_t cycle) {
+  int result = model.cycle(cycle);
+  std::array<unsigned, kTageTables> rows{};
+  if (model.expected_read(rows)) result |= model.tage_read(true, rows);
+  return result;
 }
 
 FetchEvent plain_fetch(unsigned handle, uint64_t start_pc) {
@@ -358,7 +370,7 @@ void test_return_repair() {
 
   // Repair of an underflowed pointer writes entry 15
   ReturnStack empty;
-  Checkpoint wrapped{0, 0, 15, 0x6000};
+  Checkpoint wrapped{0, 0, 15, 0x6000, {}};
   repair_stack(empty, wrapped, ret, FlushRecord{true, kMispredict, 2, kReturn, true, true, 0x6000});
   EXPECT(empty.ptr == 14 && empty.entries[15] == 0x6000);
 }
@@ -553,71 +565,71 @@ void test_model_flow() {
 
   FlushEvent restart;
   restart.record = FlushRecord{true, kRestart, 0, 0, false, false, 0x1000};
-  EXPECT(model.cycle(start) == 0 && model.flush(restart) == 0 && model.end_cycle() == 0);
+  EXPECT(start_cycle(model, start) == 0 && model.flush(restart) == 0 && model.end_cycle() == 0);
 
-  model.cycle(start + 1);
+  start_cycle(model, start + 1);
   EXPECT(model.grant(0, 0x1000) != 0 && contains(model.last_mismatch, "no grant after flush"));
   EXPECT(model.end_cycle() == 0);
 
-  model.cycle(start + 2);
+  start_cycle(model, start + 2);
   EXPECT(model.grant(0, 0x1000) == 0 && model.end_cycle() == 0);
-  model.cycle(start + 3);
+  start_cycle(model, start + 3);
   EXPECT(model.grant(0, 0x1020) == 0 && model.end_cycle() == 0);
-  model.cycle(start + 4);
+  start_cycle(model, start + 4);
   Model early_alloc = model;
   EXPECT(early_alloc.alloc(0, 0) != 0 && contains(early_alloc.last_mismatch, "alloc t0 cycle"));
   EXPECT(model.end_cycle() == 0);
 
-  model.cycle(start + 5);
+  start_cycle(model, start + 5);
   Model wrong_handle = model;
   EXPECT(wrong_handle.alloc(0, 3) != 0 && contains(wrong_handle.last_mismatch, "alloc t0 handle"));
   Model no_alloc = model;
   EXPECT(no_alloc.end_cycle() != 0 && contains(no_alloc.last_mismatch, "alloc t0"));
   EXPECT(model.alloc(0, 0) == 0 && model.end_cycle() == 0);
-  model.cycle(start + 6);
+  start_cycle(model, start + 6);
   EXPECT(model.alloc(0, 1) == 0 && model.end_cycle() == 0);
 
-  model.cycle(start + 7);
+  start_cycle(model, start + 7);
   FetchEvent bad = plain_fetch(0, 0x1000);
   bad.next_pc = 0x1040;
   Model wrong_fetch = model;
   EXPECT(wrong_fetch.fetch(bad) != 0 && contains(wrong_fetch.last_mismatch, "fetch t0 next_pc"));
   EXPECT(model.fetch(plain_fetch(0, 0x1000)) == 0 && model.end_cycle() == 0);
-  model.cycle(start + 8);
+  start_cycle(model, start + 8);
   EXPECT(model.fetch(plain_fetch(1, 0x1020)) == 0);
   Model out_of_order = model;
   EXPECT(out_of_order.retire(0, 1, 8) == 0 && out_of_order.status_errors() == kErrOrder);
   EXPECT(model.end_cycle() == 0);
 
   // Mispredict in the first block discards the second
-  model.cycle(start + 9);
+  start_cycle(model, start + 9);
   FlushEvent flush;
   flush.handle = 0;
   flush.record = FlushRecord{true, kMispredict, 4, kCond, false, true, 0x1100};
   EXPECT(model.flush(flush) == 0 && model.end_cycle() == 0);
 
-  model.cycle(start + 10);
+  start_cycle(model, start + 10);
   EXPECT(model.grant(0, 0x1100) != 0);
   EXPECT(model.retire(0, 1, 2) == 0 && model.status_errors() == kErrHandle);
   EXPECT(model.counter(kCounterProtoErr) == 1);
   model.clear_errors(kErrHandle);
   EXPECT(model.retire(0, 0, 6) == 0 && model.status_errors() == 0 && model.end_cycle() == 0);
 
-  model.cycle(start + 11);
+  start_cycle(model, start + 11);
   EXPECT(model.grant(0, 0x1100) == 0 && model.end_cycle() == 0);
-  model.cycle(start + 12);
+  start_cycle(model, start + 12);
   restart.tid = 1;
   restart.record.pc = 0x3000;
   EXPECT(model.flush(restart) == 0 && model.end_cycle() == 0);
 
   // Retired at start + 10, so the buffer decision falls in start + 13
-  model.cycle(start + 13);
+  start_cycle(model, start + 13);
   Model no_decision = model;
   EXPECT(no_decision.end_cycle() != 0 && contains(no_decision.last_mismatch, "packet expected=enqueue"));
   EXPECT(model.packet(true, false) == 0 && model.end_cycle() == 0);
 
   // Thread 1 reads set 0x80, so the BTB write waits and the bimodal write goes
-  model.cycle(start + 14);
+  start_cycle(model, start + 14);
   EXPECT(model.grant(1, 0x3000) == 0);
   EXPECT(model.alloc(0, 0) == 0);
   u128 expected_entry = (u128(1) << 76) | 0x50000880;
@@ -627,16 +639,16 @@ void test_model_flow() {
   EXPECT(model.bim_write(0x20, 0x2, 0x3, false) == 0);
   EXPECT(model.end_cycle() == 0);
 
-  model.cycle(start + 15);
+  start_cycle(model, start + 15);
   Model missing_write = model;
   EXPECT(missing_write.end_cycle() != 0 && contains(missing_write.last_mismatch, "btb write"));
   Model bad_data = model;
   EXPECT(bad_data.btb_write(1, 0x80, expected_entry ^ 1, kEntryMask, false) != 0);
   EXPECT(model.btb_write(1, 0x80, expected_entry, kEntryMask, false) == 0 && model.end_cycle() == 0);
 
-  model.cycle(start + 16);
+  start_cycle(model, start + 16);
   EXPECT(model.end_cycle() == 0);
-  model.cycle(start + 17);
+  start_cycle(model, start + 17);
   EXPECT(model.alloc(1, 1) == 0 && model.end_cycle() == 0);
 
   // Trained tables and counters
@@ -684,49 +696,49 @@ void test_model_returns() {
   FlushEvent restart;
   restart.record = FlushRecord{true, kRestart, 0, 0, false, false, 0x1000};
   int result = 0;
-  model.cycle(start);
+  start_cycle(model, start);
   result |= model.flush(restart);
   result |= model.end_cycle();
-  model.cycle(start + 1);
+  start_cycle(model, start + 1);
   result |= model.end_cycle();
 
   // Call, return, a wrong-path call that overwrites entry 1, return
-  model.cycle(start + 2);
+  start_cycle(model, start + 2);
   result |= model.grant(0, 0x1000);
   EXPECT(stack.ptr == 1 && stack.top() == 0x100C);
   result |= model.end_cycle();
-  model.cycle(start + 3);
+  start_cycle(model, start + 3);
   result |= model.grant(0, 0x2000);
   EXPECT(stack.ptr == 0);
   result |= model.end_cycle();
-  model.cycle(start + 4);
+  start_cycle(model, start + 4);
   result |= model.grant(0, 0x100C);
   EXPECT(stack.ptr == 1 && stack.top() == 0x1020);
   result |= model.end_cycle();
-  model.cycle(start + 5);
+  start_cycle(model, start + 5);
   result |= model.grant(0, 0x2000);
   result |= model.alloc(0, 0);
   result |= model.end_cycle();
-  model.cycle(start + 6);
+  start_cycle(model, start + 6);
   result |= model.alloc(0, 1);
   result |= model.fetch(taken_fetch(0, 0x1000, 4, kCall, 0x2000));
   result |= model.end_cycle();
 
-  model.cycle(start + 7);
+  start_cycle(model, start + 7);
   result |= model.alloc(0, 2);
   Model btb_target = model;
   EXPECT(btb_target.fetch(taken_fetch(1, 0x2000, 2, kReturn, 0x3000)) != 0 &&
          contains(btb_target.last_mismatch, "fetch t0 next_pc expected=0x100c seen=0x3000"));
   result |= model.fetch(taken_fetch(1, 0x2000, 2, kReturn, 0x100C));
   result |= model.end_cycle();
-  model.cycle(start + 8);
+  start_cycle(model, start + 8);
   result |= model.alloc(0, 3);
   result |= model.fetch(taken_fetch(2, 0x100C, 14, kCall, 0x2000));
   result |= model.end_cycle();
   EXPECT(result == 0);
 
   // Replay at the first return brings back the entry the wrong path overwrote
-  model.cycle(start + 9);
+  start_cycle(model, start + 9);
   result |= model.fetch(taken_fetch(3, 0x2000, 2, kReturn, 0x1020));
   FlushEvent flush;
   flush.handle = 1;
@@ -734,45 +746,45 @@ void test_model_returns() {
   result |= model.flush(flush);
   EXPECT(stack.ptr == 1 && stack.top() == 0x100C);
   result |= model.end_cycle();
-  model.cycle(start + 10);
+  start_cycle(model, start + 10);
   result |= model.end_cycle();
 
-  model.cycle(start + 11);
+  start_cycle(model, start + 11);
   result |= model.grant(0, 0x2004);
   EXPECT(stack.ptr == 0);
   result |= model.end_cycle();
-  model.cycle(start + 12);
+  start_cycle(model, start + 12);
   result |= model.grant(0, 0x100C);
   result |= model.end_cycle();
 
   // With RAS_EN clear the return takes its BTB target and still pops
-  model.cycle(start + 13);
+  start_cycle(model, start + 13);
   result |= model.ctrl_write(0xF & ~kCtrlRasEn);
   result |= model.grant(0, 0x2000);
   EXPECT(stack.ptr == 0 && stack.entries[1] == 0x1020);
   result |= model.end_cycle();
-  model.cycle(start + 14);
+  start_cycle(model, start + 14);
   result |= model.ctrl_write(0xF);
   result |= model.alloc(0, 2);
   result |= model.grant(0, 0x3000);
   EXPECT(stack.ptr == 1 && stack.top() == 0x300E);
   result |= model.end_cycle();
-  model.cycle(start + 15);
+  start_cycle(model, start + 15);
   result |= model.alloc(0, 3);
   result |= model.fetch(taken_fetch(2, 0x2004, 2, kReturn, 0x100C));
   result |= model.end_cycle();
-  model.cycle(start + 16);
+  start_cycle(model, start + 16);
   result |= model.alloc(0, 4);
   result |= model.fetch(taken_fetch(3, 0x100C, 14, kCall, 0x2000));
   result |= model.end_cycle();
-  model.cycle(start + 17);
+  start_cycle(model, start + 17);
   result |= model.alloc(0, 5);
   result |= model.fetch(taken_fetch(4, 0x2000, 2, kReturn, 0x3000));
   result |= model.end_cycle();
   EXPECT(result == 0);
 
   // Flush at a call meets the grant of another call, which is killed before its push
-  model.cycle(start + 18);
+  start_cycle(model, start + 18);
   result |= model.grant(0, 0x1020);
   EXPECT(stack.ptr == 2 && stack.top() == 0x1024);
   result |= model.fetch(taken_fetch(5, 0x3000, 6, kCall, 0x1020));
@@ -781,24 +793,24 @@ void test_model_returns() {
   result |= model.flush(flush);
   EXPECT(stack.ptr == 1 && stack.top() == 0x101E && stack.entries[2] == 0);
   result |= model.end_cycle();
-  model.cycle(start + 19);
+  start_cycle(model, start + 19);
   result |= model.end_cycle();
 
-  model.cycle(start + 20);
+  start_cycle(model, start + 20);
   result |= model.grant(0, 0x2004);
   EXPECT(stack.ptr == 0);
   result |= model.end_cycle();
   for (int64_t step = 21; step <= 22; step++) {
-    model.cycle(start + step);
+    start_cycle(model, start + step);
     result |= model.end_cycle();
   }
-  model.cycle(start + 23);
+  start_cycle(model, start + 23);
   result |= model.alloc(0, 4);
   result |= model.end_cycle();
   EXPECT(result == 0);
 
   // Flush at that return pops again from the repaired pointer
-  model.cycle(start + 24);
+  start_cycle(model, start + 24);
   result |= model.fetch(taken_fetch(4, 0x2004, 2, kReturn, 0x101E));
   flush.handle = 4;
   flush.record = FlushRecord{true, kMispredict, 2, kReturn, true, true, 0x1100};
@@ -807,7 +819,7 @@ void test_model_returns() {
   result |= model.end_cycle();
 
   // Restart clears the stack
-  model.cycle(start + 25);
+  start_cycle(model, start + 25);
   result |= model.flush(restart);
   EXPECT(stack.ptr == 0 && stack.entries == ReturnStack().entries);
   result |= model.end_cycle();
@@ -822,11 +834,11 @@ void test_model_credit() {
 
   FlushEvent restart;
   restart.record = FlushRecord{true, kRestart, 0, 0, false, false, 0x10000};
-  model.cycle(now++);
+  start_cycle(model, now++);
   EXPECT(model.flush(restart) == 0 && model.end_cycle() == 0);
   restart.tid = 1;
   restart.record.pc = 0x20000;
-  model.cycle(now++);
+  start_cycle(model, now++);
   EXPECT(model.flush(restart) == 0 && model.end_cycle() == 0);
 
   // Thread 0 fills its 32 entries, then thread 1 may hold only 16 more
@@ -836,7 +848,7 @@ void test_model_credit() {
   unsigned handle = 0;
   int result = 0;
   for (int step = 0; step < 60; step++) {
-    model.cycle(now++);
+    start_cycle(model, now++);
     unsigned tid = count[0] < kFtqThreadMax ? 0 : 1;
     if (count[tid] < (tid ? 16u : kFtqThreadMax)) {
       result |= model.grant(tid, pc[tid]);
@@ -866,15 +878,15 @@ void test_model_free_timing() {
 
   FlushEvent restart;
   restart.record = FlushRecord{true, kRestart, 0, 0, false, false, 0x1000};
-  model.cycle(start);
+  start_cycle(model, start);
   EXPECT(model.flush(restart) == 0 && model.end_cycle() == 0);
-  model.cycle(start + 1);
+  start_cycle(model, start + 1);
   EXPECT(model.end_cycle() == 0);
 
   // Handle 0 retires in start + 6, is freed in start + 7 and reused from start + 8
   int result = 0;
   for (int64_t step = 2; step <= 8; step++) {
-    model.cycle(start + step);
+    start_cycle(model, start + step);
     if (step <= 5) result |= model.grant(0, 0x1000 + 32 * uint64_t(step - 2));
     if (step == 5) result |= model.alloc(0, 0);
     if (step == 6) {
@@ -892,25 +904,31 @@ void test_model_free_timing() {
 void test_model_sweep_errors() {
   Model model;
   model.echo = false;
-  model.cycle(0);
+  start_cycle(model, 0);
   EXPECT(model.btb_write(15, 1, 0, kEntryMask, true) != 0 &&
          contains(model.last_mismatch, "btb sweep row expected=0 seen=1"));
 
   model.reset();
   model.echo = false;
-  model.cycle(0);
+  start_cycle(model, 0);
   EXPECT(model.btb_write(15, 0, 0, kEntryMask, true) == 0);
-  EXPECT(model.bim_write(0, kBimInitRow, ~uint64_t(0), true) == 0 && model.end_cycle() == 0);
-  model.cycle(1);
+  EXPECT(model.bim_write(0, kBimInitRow, ~uint64_t(0), true) == 0);
+  for (unsigned table = 1; table <= kTageTables; table++) {
+    EXPECT(model.tage_write(table, 0, kTageRowInit, kTageRowMask, kSourceInit) == 0);
+  }
+  EXPECT(model.end_cycle() == 0);
+  start_cycle(model, 1);
+  EXPECT(model.tage_write(3, 1, kTageRowInit, kTageRowMask & ~uint64_t(1), kSourceInit) != 0 &&
+         contains(model.last_mismatch, "tage write T3 sweep mask"));
   EXPECT(model.end_cycle() != 0 && contains(model.last_mismatch, "sweep expected=row 1 seen=none"));
 
   model.reset();
   model.echo = false;
-  model.cycle(0);
+  start_cycle(model, 0);
   FlushEvent restart;
   restart.record = FlushRecord{true, kRestart, 0, 0, false, false, 0x1000};
   EXPECT(model.flush(restart) == 0 && model.end_cycle() == 0);
-  model.cycle(1);
+  start_cycle(model, 1);
   EXPECT(model.grant(0, 0x1000) != 0 && contains(model.last_mismatch, "no grant during sweep"));
 }
 
@@ -920,11 +938,16 @@ void test_dpi() {
   svBitVecVal zero[3] = {0, 0, 0};
   svBitVecVal full[3] = {~0u, ~0u, 0x1FFF};
   svBitVecVal init[2] = {0x55555555, 0x55555555};
+  svBitVecVal tage_init[2] = {0x06C0001B, 0};
+  svBitVecVal tage_full[2] = {~0u, 0xFFF};
   int result = 0;
   for (int row = 0; row < int(kSweepRows); row++) {
     result |= hcm_cycle(now++);
     result |= hcm_btb_write(15, row, zero, full, 1);
     if (row < int(kBimRows)) result |= hcm_bim_write(row, init, full, 1);
+    for (int table = 1; table <= int(kTageTables); table++) {
+      result |= hcm_tage_write(table, row, tage_init, tage_full, kSourceInit);
+    }
     result |= hcm_end_cycle();
   }
   EXPECT(result == 0);
