@@ -39,12 +39,15 @@ elif [ "$status" -ne 0 ] && [ "$failed" -eq 0 ]; then
 fi
 
 # The runner on the traces the self-test wrote: 2 mispredictions in 10 instructions for
-# the loop, and 3 conditional and 3 return mispredictions in 91 instructions for the calls
+# the loop, and 3 conditional and 3 return mispredictions in 91 instructions for the calls.
+# The tags of both programs keep bit 11 from the PC, so no tagged entry hits before training.
 runner=$("$build/hc_model_run" "$build/tiny_loop" "$build/tiny_calls" 2>&1)
 if echo "$runner" | awk '
     $1 == "tiny_loop" && $2 == 10 && $3 == 4 && $5 == 2 && $6 == "200.000" && $7 == 0 && $8 == 0 { loop = 1 }
     $1 == "tiny_calls" && $2 == 91 && $3 == 21 && $5 == 3 && $7 == 24 && $8 == 3 { calls = 1 }
-    END { exit !(loop && calls) }'; then
+    $0 == "mpki tiny_loop 4 2 10 200.000" { loop_line = 1 }
+    $0 == "mpki tiny_calls 21 3 91 32.967" { calls_line = 1 }
+    END { exit !(loop && calls && loop_line && calls_line) }'; then
   echo "runner               pass"
   passed=$((passed + 1))
 else

@@ -554,6 +554,264 @@ void test_train_cut_and_stats() {
   EXPECT(stats.retired == 10 && stats.cond == 2 && stats.mispredicted == 1);
 }
 
+// Tagged tables: rules
+
+void test_folds() {
+  // Hand values: one taken bit walking out of the shortest and the longest window
+  EXPECT(fold_push(0x400, 11, 5, true, true) == 0x20);
+  History history;
+  history.push(true);
+  for (int i = 0; i < 4; i++) history.push(false);
+  EXPECT(history.folds.index[0] == 0x10 && history.folds.tag1[0] == 0x10);
+  history.push(false);
+  EXPECT(history.folds.index[0] == 0 && history.folds.tag1[1] == 0x20);
+  History longest;
+  longest.push(true);
+  for (int i = 0; i < 639; i++) longest.push(false);
+  EXPECT(longest.folds.tag1[6] == 0x8 && longest.folds.index[6] == 0x2 && longest.folds.tag2[6] == 0x2);
+  longest.push(false);
+  EXPECT(longest.folds.tag1[6] == 0 && longest.folds.index[6] == 0 && longest.folds.tag2[6] == 0);
+
+  // 2,000 random pushes: the head wraps and the 640-bit window spans the wrap
+  History random;
+  uint32_t seed = 12345;
+  bool agree = true;
+  bool wrapped_window = false;
+  for (int i = 0; i < 2000; i++) {
+    seed = seed * 1103515245u + 12345u;
+    random.push((seed >> 16) & 1);
+    agree &= random.folds == fresh_folds(random);
+    wrapped_window |= i >= 640 && random.head < 640;
+  }
+  EXPECT(agree && wrapped_window && random.head == 2000 % kGhrBits);
+  EXPECT(random.folds != Folds());
+}
+
+void test_tage_hashes() {
+  uint64_t pc = 0x123456789ABC;
+  EXPECT(tage_index(pc, 3, 0x155, 0x1234, 0) == 0x7CC);
+  EXPECT(tage_index(pc, 3, 0, 0x1234, 2) == 0x47C);
+  EXPECT(tage_index(pc, 3, 0, 0x1234, 6) == 0x1BC);
+  EXPECT(tage_tag_hash(pc, 0xABC, 0x2AA) == 0x001);
+  EXPECT(tage_tag_hash(pc, 0, 0) == 0xFE9);
+
+  Block block;
+  block.tid = 1;
+  block.start_pc = 0x8008060;
+  tage_hash(block, Folds(), 0, true);
+  for (unsigned table = 0; table < kTageTables; table++) {
+    EXPECT(block.snapshot.tage.index[table] == 0x603 && block.snapshot.tage.tag[table] == 0x003);
+  }
+
+  // Entry layout and the row after the initialization sweep
+  EXPECT(kTageRowInit == 0x06C0001Bull);
+  uint32_t entry = tage_new_entry(0xABC, 2, 1, true);
+  EXPECT(entry == ((2u << 20) | (0xABCu << 8) | (4u << 3) | 3u));
+  EXPECT(tage_ctr(entry, 1) == 4 && tage_ctr(entry, 0) == 3 && tage_u(entry) == 0);
+  EXPECT(tage_u(tage_set_u(entry, 2)) == 2 && tage_tag(entry) == 0xABC && tage_tid(entry) == 2);
+}
+
+void put_tage(Tables &tables, unsigned table, unsigned index, uint32_t entry) {
+  uint64_t &row = tables.tage[table][index >> 1];
+  unsigned shift = (index & 1) * kTageEntryWidth;
+  row = (row & ~(uint64_t(kTageEntryMask) << shift)) | (uint64_t(entry) << shift);
+}
+
+uint32_t tagged(unsigned tag, unsigned tid, unsigned ctr0, unsigned u) {
+  return tage_set_u(tage_set_ctr(tage_new_entry(tag, tid, 0, false), 0, ctr0), u);
+}
+
+void test_tage_choice() {
+  // pc 0x8008060 of thread 1 with empty history: index 0x603 and tag 3 in every table
+  Tables tables;
+  tables.btb[0][0x103] = put_slot(make_entry(1, 0), 0, make_slot(9, kCond, 0x8008100));
+  put_tage(tables, 1, 0x603, tagged(3, 1, 6, 1));
+  put_tage(tables, 4, 0x603, tagged(3, 1, 3, 0));
+  put_tage(tables, 6, 0x603, tagged(3, 0, 7, 1));
+  History empty;
+
+  // T7 holds the tag for thread 0 only, so T5 provides, new, and T2 is the alternate
+  Block block = predict_final(tables, 1, 0x8008060, true, nullptr, empty, true, 8);
+  const TageSnapshot &tage = block.snapshot.tage;
+  EXPECT(tage.hits == 0x12 && tage.provider == 5 && tage.alternate == 2);
+  EXPECT(tage.provider_new[0] && !tage.provider_taken[0] && tage.alternate_taken[0]);
+  EXPECT(block.taken && block.end_offset == 9 && block.next_pc == 0x8008100 && tage.final_taken[0]);
+
+  // Use-alternate counter below 8 keeps the provider
+  Block fast = predict(tables, 1, 0x8008060, true);
+  block = fast;
+  tage_hash(block, empty.folds, 0, true);
+  tage_read(block, tables);
+  EXPECT(!tage_final(block, 7));
+  EXPECT(!block.taken && block.end_offset == 15 && !block.snapshot.tage.final_taken[0]);
+  block = fast;
+  tage_hash(block, empty.folds, 0, true);
+  tage_read(block, tables);
+  EXPECT(tage_final(block, 8));
+
+  // A provider that is not new decides alone, and TAGE_EN clear gives the bimodal direction
+  put_tage(tables, 4, 0x603, tagged(3, 1, 3, 1));
+  block = predict_final(tables, 1, 0x8008060, true, nullptr, empty, true, 15);
+  EXPECT(!block.snapshot.tage.provider_new[0] && !block.taken);
+  put_tage(tables, 4, 0x603, tagged(3, 1, 5, 1));
+  block = predict_final(tables, 1, 0x8008060, true, nullptr, empty, false, 8);
+  EXPECT(block.snapshot.tage.provider == 5 && !block.taken);
+  block = predict_final(tables, 1, 0x8008060, true, nullptr, empty, true, 8);
+  EXPECT(block.taken);
+
+  // Only T2 hits: the alternate is the bimodal base
+  put_tage(tables, 4, 0x603, kTageEntryInit);
+  put_tage(tables, 1, 0x603, tagged(3, 1, 4, 0));
+  block = predict_final(tables, 1, 0x8008060, true, nullptr, empty, true, 8);
+  EXPECT(block.snapshot.tage.provider == 2 && block.snapshot.tage.alternate == 0);
+  EXPECT(block.snapshot.tage.provider_new[0] && !block.snapshot.tage.alternate_taken[0] && !block.taken);
+}
+
+// A block with one conditional slot at offset 4 (physical slot 1) and a hand-made tagged snapshot
+Block tagged_block(unsigned provider, bool final_taken) {
+  Block block;
+  block.start_pc = 0x1000;
+  block.slots = 1;
+  block.slot[0] = BlockSlot{4, kCond, false, final_taken, 1};
+  TageSnapshot &tage = block.snapshot.tage;
+  tage.enabled = true;
+  for (unsigned table = 0; table < kTageTables; table++) {
+    tage.index[table] = 0x100 + 2 * table + (table & 1);
+    tage.tag[table] = 0x10 + table;
+    tage.entry[table] = tage_set_u(kTageEntryInit, 1);
+  }
+  tage.provider = provider;
+  tage.final_taken[0] = final_taken;
+  tage.provider_taken[0] = final_taken;
+  tage.alternate_taken[0] = final_taken;
+  return block;
+}
+
+Outcome resolved_slot(bool taken) {
+  Outcome outcome;
+  outcome.resolved[0] = true;
+  outcome.taken[0] = taken;
+  return outcome;
+}
+
+void test_tage_allocate() {
+  // Provider T2 predicted not taken, the branch was taken. T3 is useful, T4 and T5 are candidates.
+  Block block = tagged_block(2, false);
+  TageSnapshot &tage = block.snapshot.tage;
+  tage.entry[1] = tage_set_ctr(tagged(0x11, 0, 3, 2), 1, 2);
+  tage.entry[3] = tage_set_u(tage.entry[3], 0);
+  tage.entry[4] = tage_set_u(tage.entry[4], 0);
+  RecentRows recent;
+  uint16_t lfsr = 0xACE1;
+  unsigned usealt = 8;
+  Packet packet = train(block, resolved_slot(true), recent, lfsr, usealt);
+  EXPECT(lfsr == 0xE270 && usealt == 8);
+  EXPECT(packet.tage[3].valid && packet.tage[3].mask == kTageEntryMask && packet.tage[3].index == 0x107);
+  EXPECT(packet.tage[3].entry == ((0x13u << 8) | (4u << 3) | 3u));
+  EXPECT(packet.tage[3].row() == 0x83 && packet.tage[3].row_mask() == uint64_t(kTageEntryMask) << 22);
+  EXPECT(!packet.tage[4].valid && !packet.tage[2].valid && !packet.tage[0].valid);
+  EXPECT(packet.tage[1].valid && packet.tage[1].mask == 7u << 3 && tage_ctr(packet.tage[1].entry, 1) == 3);
+  EXPECT(!packet.bim.valid && !packet.btb.valid);
+
+  // lfsr[2] set picks the second lowest
+  lfsr = 0x389C;
+  packet = train(block, resolved_slot(true), recent, lfsr, usealt);
+  EXPECT(!packet.tage[3].valid && packet.tage[4].valid && packet.tage[4].mask == kTageEntryMask);
+  EXPECT(tage_ctr(packet.tage[4].entry, 1) == 4 && tage_tag(packet.tage[4].entry) == 0x14);
+  EXPECT(lfsr == lfsr_next(0x389C));
+
+  // A correct final direction allocates nothing, then a single candidate ignores lfsr[2]
+  tage.entry[4] = tage_set_u(tage.entry[4], 1);
+  lfsr = 0x389C;
+  packet = train(block, resolved_slot(false), recent, lfsr, usealt);
+  EXPECT(packet.empty() == false && !packet.tage[3].valid && lfsr == 0x389C);
+  block.slot[0].taken = true;
+  block.snapshot.tage.final_taken[0] = true;
+  packet = train(block, resolved_slot(false), recent, lfsr, usealt);
+  EXPECT(packet.tage[3].valid && tage_ctr(packet.tage[3].entry, 1) == 3 && tage_ctr(packet.tage[3].entry, 0) == 3);
+
+  // A newer record for T4 with u set removes the candidate, so every table above T2 decays
+  Packet older;
+  older.tage[3] = TageWrite{true, 0x107, tage_set_u(kTageEntryInit, 2), 3u << 6};
+  recent.accept(older);
+  lfsr = 0xACE1;
+  packet = train(block, resolved_slot(false), recent, lfsr, usealt);
+  EXPECT(lfsr == 0xE270);
+  for (unsigned table = 2; table < kTageTables; table++) {
+    EXPECT(packet.tage[table].valid && packet.tage[table].mask == 3u << 6);
+  }
+  EXPECT(tage_u(packet.tage[3].entry) == 1 && tage_u(packet.tage[2].entry) == 0);
+
+  // Provider at T7 never allocates, and a provider that lost its tag changes nothing
+  block = tagged_block(7, false);
+  lfsr = 0xACE1;
+  packet = train(block, resolved_slot(true), recent, lfsr, usealt);
+  EXPECT(packet.empty() && lfsr == 0xACE1);
+}
+
+void test_tage_provider_update() {
+  // Provider T3 (taken, new) and alternate disagree, the branch is taken
+  Block block = tagged_block(3, true);
+  TageSnapshot &tage = block.snapshot.tage;
+  tage.entry[2] = tage_set_ctr(tagged(0x12, 0, 3, 0), 1, 4);
+  tage.alternate_taken[0] = false;
+  tage.provider_new[0] = true;
+  RecentRows recent;
+  uint16_t lfsr = 0xACE1;
+  unsigned usealt = 8;
+  Packet packet = train(block, resolved_slot(true), recent, lfsr, usealt);
+  EXPECT(packet.tage[2].valid && packet.tage[2].mask == ((7u << 3) | (3u << 6)));
+  EXPECT(tage_ctr(packet.tage[2].entry, 1) == 5 && tage_u(packet.tage[2].entry) == 1);
+  EXPECT(usealt == 7 && lfsr == 0xACE1 && !packet.bim.valid);
+
+  // Wrong provider: counter and u down, the alternate was right, so the counter goes up
+  packet = train(block, resolved_slot(false), recent, lfsr, usealt);
+  EXPECT(tage_ctr(packet.tage[2].entry, 1) == 3 && tage_u(packet.tage[2].entry) == 0);
+  EXPECT(packet.tage[2].mask == 7u << 3 && usealt == 8 && lfsr == 0xE270);
+
+  // Same directions: only the counter moves
+  tage.alternate_taken[0] = true;
+  usealt = 15;
+  packet = train(block, resolved_slot(true), recent, lfsr, usealt);
+  EXPECT(packet.tage[2].mask == 7u << 3 && usealt == 15);
+
+  // TAGE_EN clear trains the bimodal base only, with the slot's counter stepping
+  tage.enabled = false;
+  packet = train(block, resolved_slot(true), recent, lfsr, usealt);
+  EXPECT(packet.bim.valid && packet.bim.mask == 0xC);
+  for (const TageWrite &write : packet.tage) EXPECT(!write.valid);
+
+  // Provider whose record shows another tag: nothing for the provider, bimodal still gated
+  tage.enabled = true;
+  Packet other;
+  other.tage[2] = TageWrite{true, tage.index[2], tagged(0x55, 0, 4, 0), kTageEntryMask};
+  recent.accept(other);
+  packet = train(block, resolved_slot(true), recent, lfsr, usealt);
+  EXPECT(packet.empty());
+}
+
+void test_aging_rules() {
+  // Records accepted before the aging write lose the column bit, a same-cycle record keeps it
+  RecentRows recent;
+  Packet first;
+  first.tage[0] = TageWrite{true, 0x21, tage_set_u(kTageEntryInit, 3), 3u << 6};
+  first.tage[1] = TageWrite{true, 0x21, tage_set_u(kTageEntryInit, 3), 3u << 6};
+  recent.accept(first, 10);
+  Packet second;
+  second.tage[0] = TageWrite{true, 0x20, tage_set_u(kTageEntryInit, 3), 3u << 6};
+  recent.accept(second, 11);
+  recent.clear_column(0, 0x10, 7, 11);
+  EXPECT(tage_u(*recent.tage(0, 0x21)) == 1 && tage_u(*recent.tage(0, 0x20)) == 3);
+  EXPECT(tage_u(*recent.tage(1, 0x21)) == 3);
+  recent.clear_column(0, 0x10, 6, 12);
+  EXPECT(tage_u(*recent.tage(0, 0x21)) == 0 && tage_u(*recent.tage(0, 0x20)) == 2);
+
+  Tables tables;
+  put_tage(tables, 3, 0x21, tage_set_u(kTageEntryInit, 3));
+  age_rows(tables, 7);
+  EXPECT(tage_u(tables.tage_entry(3, 0x21)) == 1 && tables.tage_entry(3, 0x20) == kTageEntryInit);
+}
+
 // Cycle-ordered model
 
 void test_model_flow() {
@@ -656,6 +914,14 @@ void test_model_flow() {
   EXPECT(block.taken && block.end_offset == 4 && block.next_pc == 0x1100);
   EXPECT(model.counter(0) == 6 && model.counter(1) == 1 && model.counter(2) == 1);
   EXPECT(model.counter(kCounterDropped) == 0);
+}
+
+FetchEvent cond_fetch(unsigned handle, uint64_t start_pc, unsigned offset) {
+  FetchEvent event = plain_fetch(handle, start_pc);
+  event.slot_valid = 1;
+  event.slot_offset = offset;
+  event.slot_type = kCond;
+  return event;
 }
 
 FetchEvent taken_fetch(unsigned handle, uint64_t start_pc, unsigned offset, unsigned type,
@@ -960,6 +1226,382 @@ void test_dpi() {
   EXPECT(hcm_cycle(now++) == 0 && hcm_grant(2, 0x2000) == 0 && hcm_end_cycle() == 0);
   EXPECT(hcm_counter(kCounterProtoErr) == 1 && hcm_clear_errors(kErrHandle) == 0);
   EXPECT(hcm_status_errors() == 0);
+
+  // 0x2000 of thread 2 with empty history reads row 0x280 of every table
+  svBitVecVal rows[3] = {0, 0, 0};
+  for (unsigned bit = 0; bit < 70; bit++) {
+    if ((0x280u >> (bit % 10)) & 1) rows[bit / 32] |= 1u << (bit % 32);
+  }
+  EXPECT(hcm_cycle(now++) == 0 && hcm_age_period(5) == 0 && hcm_tage_read(1, rows) == 0);
+  EXPECT(hcm_usealt(2) == kUseAltReset && hcm_end_cycle() == 0);
+}
+
+// Tagged tables: cycle-ordered model
+
+std::array<unsigned, kTageTables> same_rows(unsigned row) {
+  std::array<unsigned, kTageTables> rows{};
+  rows.fill(row);
+  return rows;
+}
+
+FlushEvent restart_at(unsigned tid, uint64_t pc) {
+  FlushEvent restart;
+  restart.tid = tid;
+  restart.record = FlushRecord{true, kRestart, 0, 0, false, false, pc};
+  return restart;
+}
+
+void test_model_override() {
+  Model model;
+  model.echo = false;
+  int64_t now = 0;
+  sweep(model, now);
+  const int64_t start = now;
+
+  // 0x1000 has a conditional at 6 that the bimodal base predicts not taken and T3 taken.
+  // 0x1020 and 0x2000 hold calls, so the two blocks behind it push return addresses.
+  Tables &tables = model.tables();
+  tables.btb[0][0x80] = put_slot(make_entry(0, 0), 0, make_slot(6, kCond, 0x1100));
+  tables.btb[0][0x81] = put_slot(make_entry(0, 0), 0, make_slot(0, kCall, 0x2000));
+  tables.btb[0][0x100] = put_slot(make_entry(0, 0), 0, make_slot(2, kCall, 0x3000));
+  put_tage(tables, 2, 0x080, tagged(0x080, 0, 6, 1));
+  const ReturnStack &stack = model.stack(0);
+  int result = 0;
+
+  start_cycle(model, start);
+  result |= model.flush(restart_at(0, 0x1000));
+  result |= model.end_cycle();
+  start_cycle(model, start + 1);
+  result |= model.end_cycle();
+
+  start_cycle(model, start + 2);
+  result |= model.grant(0, 0x1000);
+  result |= model.end_cycle();
+
+  // s1 read at row 0x40 of every table
+  model.cycle(start + 3);
+  Model wrong_row = model;
+  std::array<unsigned, kTageTables> rows = same_rows(0x40);
+  rows[4] = 0x41;
+  EXPECT(wrong_row.tage_read(true, rows) != 0 && contains(wrong_row.last_mismatch, "tage read T5 row expected=64 seen=65"));
+  Model no_read = model;
+  EXPECT(no_read.end_cycle() != 0 && contains(no_read.last_mismatch, "tage read expected=read seen=none"));
+  result |= model.tage_read(true, same_rows(0x40));
+  result |= model.grant(0, 0x1020);
+  EXPECT(stack.ptr == 1 && stack.top() == 0x1024);
+  result |= model.end_cycle();
+
+  start_cycle(model, start + 4);
+  result |= model.grant(0, 0x2000);
+  EXPECT(stack.ptr == 2 && stack.top() == 0x2008);
+  result |= model.end_cycle();
+  EXPECT(result == 0);
+
+  // Override: the blocks of 0x1020 and 0x2000 are killed, the final block is applied
+  start_cycle(model, start + 5);
+  Model missing = model;
+  EXPECT(missing.end_cycle() != 0 && contains(missing.last_mismatch, "override t0 expected=override seen=none"));
+  Model other_thread = model;
+  EXPECT(other_thread.override_event(1) != 0);
+  result |= model.override_event(0);
+  EXPECT(model.next_pc(0) == 0x1100);
+  EXPECT(stack.ptr == 0 && stack.entries[1] == 0x1024 && stack.entries[2] == 0);
+  const History &history = model.history(0);
+  EXPECT(history.head == 1 && history.bits[0] && history.path == 2);
+  EXPECT(history.folds == fresh_folds(history) && history.folds.index[0] == 1);
+  result |= model.alloc(0, 0);
+  Model stale_pc = model;
+  EXPECT(stale_pc.grant(0, 0x3000) != 0 && contains(stale_pc.last_mismatch, "grant t0 pc expected=0x1100"));
+  result |= model.grant(0, 0x1100);
+  result |= model.end_cycle();
+  EXPECT(result == 0 && model.counter(kCounterOverrides) == 1);
+
+  // The killed blocks never reach the FTQ
+  start_cycle(model, start + 6);
+  Model killed = model;
+  EXPECT(killed.alloc(0, 1) != 0 && contains(killed.last_mismatch, "alloc t0 cycle"));
+  Model unexpected = model;
+  EXPECT(unexpected.override_event(0) != 0 && contains(unexpected.last_mismatch, "expected=no override"));
+  FetchEvent final_block = taken_fetch(0, 0x1000, 6, kCond, 0x1100);
+  result |= model.fetch(final_block);
+  result |= model.end_cycle();
+  start_cycle(model, start + 7);
+  result |= model.end_cycle();
+  start_cycle(model, start + 8);
+  result |= model.alloc(0, 1);
+  result |= model.end_cycle();
+  EXPECT(result == 0);
+
+  // With TAGE_EN clear the same block is not overridden
+  start_cycle(model, start + 9);
+  FlushEvent flush;
+  flush.handle = 0;
+  flush.record = FlushRecord{true, kMispredict, 6, kCond, false, false, 0x1020};
+  result |= model.flush(flush);
+  result |= model.end_cycle();
+  start_cycle(model, start + 10);
+  result |= model.end_cycle();
+  EXPECT(model.history(0).head == 1 && !model.history(0).bits[0] && model.history(0).path == 0);
+  start_cycle(model, start + 11);
+  result |= model.ctrl_write(0xF & ~kCtrlTageEn);
+  result |= model.flush(restart_at(0, 0x1000));
+  result |= model.end_cycle();
+  start_cycle(model, start + 12);
+  result |= model.end_cycle();
+  start_cycle(model, start + 13);
+  result |= model.grant(0, 0x1000);
+  result |= model.end_cycle();
+  for (int64_t step = 14; step <= 16; step++) {
+    start_cycle(model, start + step);
+    if (step == 14) result |= model.grant(0, 0x1020);
+    if (step == 16) result |= model.alloc(0, 0);
+    result |= model.end_cycle();
+  }
+  EXPECT(result == 0 && model.counter(kCounterOverrides) == 1);
+}
+
+void test_model_override_repair() {
+  Model model;
+  model.echo = false;
+  int64_t now = 0;
+  sweep(model, now);
+  const int64_t start = now;
+
+  // Thread 1: 0x1000 has the same conditional, and T3 holds it at index 0x280
+  Tables &tables = model.tables();
+  tables.btb[0][0x180] = put_slot(make_entry(1, 0), 0, make_slot(6, kCond, 0x1100));
+  put_tage(tables, 2, 0x280, tagged(0x080, 1, 6, 1));
+  int result = 0;
+
+  start_cycle(model, start);
+  result |= model.flush(restart_at(1, 0xFC0));
+  result |= model.end_cycle();
+  start_cycle(model, start + 1);
+  result |= model.end_cycle();
+  const uint64_t pcs[] = {0xFC0, 0xFE0, 0x1000};
+  for (int64_t step = 2; step <= 4; step++) {
+    start_cycle(model, start + step);
+    result |= model.grant(1, pcs[step - 2]);
+    result |= model.end_cycle();
+  }
+
+  // Block 0xFC0 is fetched and flushed in the cycle before 0x1000 reaches s3
+  start_cycle(model, start + 5);
+  result |= model.alloc(1, 0);
+  result |= model.end_cycle();
+  start_cycle(model, start + 6);
+  result |= model.alloc(1, 1);
+  FetchEvent first = plain_fetch(0, 0xFC0);
+  first.tid = 1;
+  result |= model.fetch(first);
+  Model no_flush = model;
+  FlushEvent flush;
+  flush.tid = 1;
+  flush.handle = 0;
+  flush.record = FlushRecord{true, kMispredict, 3, kCond, false, true, 0x7000};
+  result |= model.flush(flush);
+  result |= model.end_cycle();
+  EXPECT(result == 0);
+
+  // Without the flush the override would act
+  EXPECT(no_flush.end_cycle() == 0);
+  start_cycle(no_flush, start + 7);
+  EXPECT(no_flush.alloc(1, 2) == 0 && no_flush.end_cycle() != 0 &&
+         contains(no_flush.last_mismatch, "override t1 expected=override"));
+
+  start_cycle(model, start + 7);
+  Model overridden = model;
+  EXPECT(overridden.override_event(1) != 0);
+  EXPECT(model.next_pc(1) == 0x7000);
+  result |= model.end_cycle();
+  start_cycle(model, start + 8);
+  result |= model.grant(1, 0x7000);
+  result |= model.end_cycle();
+  EXPECT(result == 0 && model.counter(kCounterOverrides) == 0);
+}
+
+// Writes every aging row the sweep may write this cycle
+int age_step(Model &model, std::array<unsigned, kTageTables> &pointer, unsigned column) {
+  std::array<unsigned, kTageTables> rows{};
+  bool read = model.expected_read(rows);
+  uint64_t mask = (uint64_t(1) << column) | (uint64_t(1) << (column + kTageEntryWidth));
+  int result = 0;
+  for (unsigned table = 0; table < kTageTables; table++) {
+    if (pointer[table] >= kTageRows || (read && rows[table] == pointer[table])) continue;
+    result |= model.tage_write(table + 1, pointer[table]++, 0, mask, kSourceAging);
+  }
+  return result;
+}
+
+void test_model_aging() {
+  Model model;
+  model.echo = false;
+  int64_t now = 0;
+  sweep(model, now);
+  int64_t cycle = now;
+
+  // Conditionals at 0x100C and 0x1024 of thread 0, both not taken
+  Tables &tables = model.tables();
+  tables.btb[0][0x80] = put_slot(make_entry(0, 0), 0, make_slot(6, kCond, 0x1100));
+  tables.btb[0][0x81] = put_slot(make_entry(0, 0), 0, make_slot(2, kCond, 0x1100));
+  int result = 0;
+  auto step = [&](const std::function<void()> &body) {
+    start_cycle(model, cycle);
+    body();
+    result |= model.end_cycle();
+    cycle++;
+  };
+
+  step([&] {
+    result |= model.age_period(0);
+    result |= model.flush(restart_at(0, 0x1000));
+    result |= model.flush(restart_at(1, 0x1000));
+  });
+  step([] {});
+  step([&] { result |= model.grant(0, 0x1000); });
+  step([&] { result |= model.grant(0, 0x1020); });
+  step([] {});
+  step([&] { result |= model.alloc(0, 0); });
+  step([&] {
+    result |= model.alloc(0, 1);
+    result |= model.fetch(cond_fetch(0, 0x1000, 6));
+    result |= model.resolve(ResolveEvent{0, 0, 6, false});
+    result |= model.retire(0, 0, 8);
+  });
+  step([] {});
+  EXPECT(result == 0 && !model.aging());
+
+  // One retired conditional reaches 2^0: the sweep starts in the cycle after u2
+  step([] {});
+  EXPECT(model.aging() && model.aging_column() == 7);
+  std::array<unsigned, kTageTables> pointer{};
+  start_cycle(model, cycle);
+  result |= model.packet(true, false);
+  Model wrong_column = model;
+  EXPECT(wrong_column.tage_write(1, 0, 0, (1ull << 6) | (1ull << 28), kSourceAging) != 0 &&
+         contains(wrong_column.last_mismatch, "tage write T1 aging mask"));
+  Model skipped = model;
+  EXPECT(skipped.end_cycle() != 0 && contains(skipped.last_mismatch, "aging expected=row 0 seen=none"));
+  result |= age_step(model, pointer, 7);
+  result |= model.end_cycle();
+  cycle++;
+
+  // Bimodal write of the trained block, then thread 1 reads row 0x140 in s1 when the pointers get there
+  const int64_t sweep_start = cycle - 1;
+  const int64_t read_cycle = sweep_start + 0x140;
+  bool waited = false;
+  while (model.aging() && cycle < sweep_start + 1100) {
+    start_cycle(model, cycle);
+    if (cycle == sweep_start + 1) result |= model.bim_write(0x20, 0x4, 0x3, false);
+    if (cycle == read_cycle - 1) result |= model.grant(1, 0x1000);
+    if (cycle == read_cycle + 2) result |= model.alloc(1, 0);
+    if (cycle == read_cycle) {
+      std::array<unsigned, kTageTables> rows{};
+      waited = model.expected_read(rows) && rows == same_rows(0x140) && pointer == same_rows(0x140);
+      Model early = model;
+      EXPECT(early.tage_write(4, 0x140, 0, (1ull << 7) | (1ull << 29), kSourceAging) != 0 &&
+             contains(early.last_mismatch, "row read in s1"));
+    }
+    result |= age_step(model, pointer, 7);
+    result |= model.end_cycle();
+    cycle++;
+  }
+  EXPECT(result == 0 && waited && cycle == sweep_start + 1025 && pointer == same_rows(kTageRows));
+
+  // The next sweep clears the low bit
+  step([&] {
+    result |= model.fetch(cond_fetch(1, 0x1020, 2));
+    result |= model.resolve(ResolveEvent{0, 1, 2, false});
+    result |= model.retire(0, 1, 8);
+  });
+  step([] {});
+  step([] {});
+  EXPECT(model.aging() && model.aging_column() == 6);
+  pointer.fill(0);
+  step([&] {
+    result |= model.packet(true, false);
+    result |= age_step(model, pointer, 6);
+  });
+  step([&] {
+    result |= model.bim_write(0x20, 0x40000, 0x30000, false);
+    result |= age_step(model, pointer, 6);
+  });
+  EXPECT(result == 0 && pointer == same_rows(2));
+}
+
+void test_model_write_wait() {
+  Model model;
+  model.echo = false;
+  int64_t now = 0;
+  sweep(model, now);
+  int64_t cycle = now;
+
+  // Thread 0 loops on a jump at 0x1000, so every cycle reads BTB set 0x80
+  Tables &tables = model.tables();
+  tables.btb[0][0x80] = put_slot(make_entry(0, 0), 0, make_slot(0, kJump, 0x1000));
+  Block missed = predict(tables, 1, 0x3000, true);
+  uint16_t lfsr = kLfsrSeed;
+  BtbWrite expected = train(missed, mispredict(4, kJump, true, 0x3100), RecentRows(), lfsr).btb;
+  EXPECT(expected.valid && expected.set == 0x80 && expected.way == 1);
+
+  // Handle 0 goes to thread 1, retires and is free again three cycles later
+  int result = 0;
+  unsigned handle = 1;
+  int64_t retire_cycle = -10;
+  auto next_handle = [&] { return cycle == retire_cycle + 2 ? 0u : handle++; };
+  std::deque<int64_t> grants;
+  auto step = [&](bool grant, const std::function<void()> &body) {
+    start_cycle(model, cycle);
+    if (!grants.empty() && grants.front() + 3 == cycle) {
+      result |= model.alloc(0, next_handle());
+      grants.pop_front();
+    }
+    if (grant) {
+      result |= model.grant(0, 0x1000);
+      grants.push_back(cycle);
+    }
+    body();
+    result |= model.end_cycle();
+    cycle++;
+  };
+
+  // Thread 1 misses a taken jump at 0x3008 and trains a new entry in set 0x80
+  step(false, [&] { result |= model.flush(restart_at(0, 0x1000)); });
+  step(false, [&] { result |= model.flush(restart_at(1, 0x3000)); });
+  step(false, [] {});
+  step(false, [&] { result |= model.grant(1, 0x3000); });
+  for (int i = 0; i < 2; i++) step(true, [] {});
+  step(true, [&] { result |= model.alloc(1, 0); });
+  FetchEvent first = plain_fetch(0, 0x3000);
+  first.tid = 1;
+  step(true, [&] { result |= model.fetch(first); });
+  FlushEvent flush;
+  flush.tid = 1;
+  flush.record = FlushRecord{true, kMispredict, 4, kJump, false, true, 0x3100};
+  step(true, [&] {
+    result |= model.flush(flush);
+    result |= model.retire(1, 0, 3);
+    retire_cycle = cycle;
+  });
+  step(true, [] {});
+  step(true, [] {});
+  step(true, [&] { result |= model.packet(true, false); });
+  EXPECT(result == 0);
+
+  // Four blocked cycles, then a cycle without a grant in which the write goes
+  for (int i = 0; i < 4; i++) step(true, [] {});
+  start_cycle(model, cycle);
+  result |= model.alloc(0, next_handle());
+  grants.pop_front();
+  Model granted = model;
+  EXPECT(granted.grant(0, 0x1000) != 0 && contains(granted.last_mismatch, "no grant after four blocked cycles"));
+  Model waiting = model;
+  EXPECT(waiting.end_cycle() != 0 && contains(waiting.last_mismatch, "btb write expected=row 128 way 1"));
+  result |= model.btb_write(2, 0x80, expected.data, expected.mask, false);
+  result |= model.end_cycle();
+  cycle++;
+  step(true, [] {});
+  EXPECT(result == 0);
 }
 
 // Immediate-update baseline on a four-iteration loop
@@ -1045,11 +1687,21 @@ int main(int argc, char **argv) {
       {"train_window_way", test_train_window_way},
       {"train_recent_rows", test_train_recent_rows},
       {"train_cut_and_stats", test_train_cut_and_stats},
+      {"folds", test_folds},
+      {"tage_hashes", test_tage_hashes},
+      {"tage_choice", test_tage_choice},
+      {"tage_allocate", test_tage_allocate},
+      {"tage_provider_update", test_tage_provider_update},
+      {"aging_rules", test_aging_rules},
       {"model_flow", test_model_flow},
       {"model_returns", test_model_returns},
       {"model_credit", test_model_credit},
       {"model_free_timing", test_model_free_timing},
       {"model_sweep_errors", test_model_sweep_errors},
+      {"model_override", test_model_override},
+      {"model_override_repair", test_model_override_repair},
+      {"model_aging", test_model_aging},
+      {"model_write_wait", test_model_write_wait},
       {"dpi", test_dpi},
       {"baseline", [&directory] { test_baseline(directory); }},
   };
