@@ -264,17 +264,14 @@ int Model::grant(unsigned tid, uint64_t pc) {
   }
 
   // The folds kept in place must equal a fresh fold of the history
+  const Folds &folds = thread.history.folds;
   Folds fresh = fresh_folds(thread.history);
-  for (unsigned table = 0; table < kTageTables; table++) {
-    const Folds &folds = thread.history.folds;
-    if (folds.index[table] != fresh.index[table] || folds.tag1[table] != fresh.tag1[table] ||
-        folds.tag2[table] != fresh.tag2[table]) {
-      return mismatch(what + " model fold T" + dec(table + 1),
-                      hex(uint64_t(fresh.index[table])) + "/" + hex(uint64_t(fresh.tag1[table])) + "/" +
-                          hex(uint64_t(fresh.tag2[table])),
-                      hex(uint64_t(folds.index[table])) + "/" + hex(uint64_t(folds.tag1[table])) + "/" +
-                          hex(uint64_t(folds.tag2[table])));
-    }
+  for (unsigned table = 0; folds != fresh && table < kTageTables; table++) {
+    auto text = [table](const Folds &value) {
+      return hex(uint64_t(value.index[table])) + "/" + hex(uint64_t(value.tag1[table])) + "/" +
+             hex(uint64_t(value.tag2[table]));
+    };
+    if (text(folds) != text(fresh)) return mismatch(what + " model fold T" + dec(table + 1), text(fresh), text(folds));
   }
 
   // Prediction, tagged hashes, speculative history and return stack

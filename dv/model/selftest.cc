@@ -800,11 +800,14 @@ void test_aging_rules() {
   Packet second;
   second.tage[0] = TageWrite{true, 0x20, tage_set_u(kTageEntryInit, 3), 3u << 6};
   recent.accept(second, 11);
+  auto u_of = [&recent](unsigned table, unsigned index) {
+    const uint32_t *record = recent.tage(table, index);
+    return record ? int(tage_u(*record)) : -1;
+  };
   recent.clear_column(0, 0x10, 7, 11);
-  EXPECT(tage_u(*recent.tage(0, 0x21)) == 1 && tage_u(*recent.tage(0, 0x20)) == 3);
-  EXPECT(tage_u(*recent.tage(1, 0x21)) == 3);
+  EXPECT(u_of(0, 0x21) == 1 && u_of(0, 0x20) == 3 && u_of(1, 0x21) == 3);
   recent.clear_column(0, 0x10, 6, 12);
-  EXPECT(tage_u(*recent.tage(0, 0x21)) == 0 && tage_u(*recent.tage(0, 0x20)) == 2);
+  EXPECT(u_of(0, 0x21) == 0 && u_of(0, 0x20) == 2);
 
   Tables tables;
   put_tage(tables, 3, 0x21, tage_set_u(kTageEntryInit, 3));
@@ -1544,7 +1547,7 @@ void test_model_write_wait() {
   BtbWrite expected = train(missed, mispredict(4, kJump, true, 0x3100), RecentRows(), lfsr).btb;
   EXPECT(expected.valid && expected.set == 0x80 && expected.way == 1);
 
-  // Handle 0 goes to thread 1, retires and is free again three cycles later
+  // Handle 0 goes to thread 1 and can be allocated again two cycles after its retire
   int result = 0;
   unsigned handle = 1;
   int64_t retire_cycle = -10;
