@@ -417,7 +417,7 @@ int Model::settle_packet(bool enqueued, bool dropped) {
     staged_packet_ = train(job.block, job.outcome, recent_, lfsr_, usealt_[job.block.tid]);
     retired = retired_cond(job.block, job.outcome);
   }
-  if (age_enable_) {
+  if (age_enable_ && retired != 0) {
     age_count_ += retired;
     if (age_count_ >= (uint64_t(1) << age_period_)) {
       age_count_ = 0;
