@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Top-level tests: builds the testbench once with Verilator and runs every test on fixed seeds.
-# Usage: dv/run_tests.sh [name filter, a grep pattern]; BUILD_DIR overrides build/tb
+# Usage: dv/run_tests.sh [name filter, a grep pattern]; BUILD_DIR overrides build/tb and JOBS
+# the number of tests that run at once.
 # COVERAGE=1 builds with coverage and leaves one data file per test in the log folder
 set -u
 
@@ -12,7 +13,7 @@ cases=$root/dv/tests/cases/tb
 filter=${1:-.}
 jobs=${JOBS:-$(nproc)}
 
-mkdir -p "$logs"
+mkdir -p "$logs" "$build/mpki"
 cd "$root" || exit 1
 
 # Build
@@ -32,11 +33,20 @@ if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --top-module tb_top -Mdir "$build/obj" -o Vtb_top "${coverage[@]}" \
     -CFLAGS "-O2 -I$root/dv/model" \
     -f rtl/hc_bpu.f "${checkers[@]}" dv/tb/hc_tb_pkg.sv dv/tb/tb_top.sv $model_sources \
-    >"$logs/build.log" 2>&1; then
+    dv/tb/hc_tb_dpi.cc >"$logs/build.log" 2>&1; then
   grep -m 20 -E "%Error|error:" "$logs/build.log"
   echo "build failed, see $logs/build.log"
   echo "0 passed, 1 failed"
   exit 1
+fi
+
+# The immediate-update reference run for the MPKI targets
+vltstd=$(verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
+runner=$build/hc_model_run
+if ! g++ -std=c++17 -O2 -Idv/model -I"$vltstd" -o "$runner" dv/model/hc_rules.cc \
+    dv/model/hc_model.cc dv/model/hc_trace.cc dv/model/hc_model_run.cc >"$logs/runner.log" 2>&1; then
+  echo "reference runner build failed, see $logs/runner.log"
+  runner=
 fi
 
 # Test list: name, seed, arguments
@@ -92,25 +102,134 @@ for program in calls fnptr ackermann quicksort; do
   seed=$((seed + 2))
 done
 
-# Run
-passed=0
-failed=0
-for entry in "${tests[@]}"; do
-  IFS='|' read -r name seed args <<<"$entry"
-  echo "$name" | grep -q -E "$filter" || continue
-  log=$logs/$name.log
+# Tagged tables: each table providing on a loop whose exit needs its history length
+providers=("1 $traces/period4 2000" "2 $cases/period10 2000" "3 $traces/period20 2000"
+           "4 $cases/period50 3000" "5 $traces/period100 4000" "6 $cases/period250 8000"
+           "7 $traces/period500 12000")
+for entry in "${providers[@]}"; do
+  read -r table pattern records <<<"$entry"
+  loop="+prog0=$pattern +prog1=$pattern +prog2=$pattern +prog3=$pattern +records=$records"
+  [ "$table" = 7 ] && loop+=" +need_fold_wrap=1000"
+  tests+=("provider_t$table|$((50 + table))|$loop +measure_providers +need_provider$table=10")
+done
+
+tests+=(
+  "tage_en|40|+test=tage_en $four_b +records=2000 $holds +age_period=6 +need_sweeps=1"
+  "override_cost|41|+prog0=$traces/period4 $fast +records=3000 +measure_override +need_overrides=200"
+  "write_wait|42|+prog0=$cases/alternate $fast +measure_wait +need_grant_stalls=1"
+  "write_wait_aging|43|+prog0=$cases/alternate $fast +age_period=4 +measure_wait +need_grant_stalls=1 +need_sweeps=2"
+  "age_meet|44|$four_a +records=3000 +age_period=4 +need_sweeps=2 +need_age_meets=3"
+  "cross_thread_row|45|+prog0=$cases/twin0 +prog1=$cases/twin1 $fast +need_cross_allocs=5"
+  "oldest_flush|46|+prog0=$traces/period4 +prog1=$traces/listwalk +records=3000 +flush_min=1 +flush_max=3 +retire_min=1 +retire_max=3 +need_oldest_buffered=20"
+  "throughput_hotloop|47|+test=throughput +prog0=$cases/hotloop +prog1=$cases/hotloop +prog2=$cases/hotloop +prog3=$cases/hotloop $fast +wrong_resolve=0"
+  "repair_others|48|$four_b $fast +records=3000 +measure_others"
+  "restart_retire|49|$four_b +records=1500 +restart_retires=5 +need_restart_retires=5"
+  "outside_cut|39|$four_a +records=2000 +outside=20 +need_outside_flushes=20"
+)
+
+# Targets 2 and 3: conditional MPKI over the first lines of every trace, against the
+# immediate-update reference and, on four threads, against each trace run alone
+mpki_records=20000
+seed=60
+for trace in "$traces"/*.btr; do
+  name=$(basename "$trace" .btr)
+  tests+=("mpki_$name|$seed|+prog0=${trace%.btr} +records=$mpki_records +mpki_ref0=@reference")
+  seed=$((seed + 1))
+done
+tests+=(
+  "mpki_four_a|80|$four_a +records=$mpki_records @alone"
+  "mpki_four_b|81|$four_b +records=$mpki_records @alone"
+  "mpki_four_c|82|$four_c +records=$mpki_records @alone"
+)
+
+# The reference MPKI of the first N lines of a trace, the lines the testbench retires
+reference_mpki() {
+  local base=$1 cut=$build/mpki/$(basename "$1")
+  [ -n "$runner" ] || return 1
+  awk -v last="$mpki_records" '/^#/ || /^start/ { print; next }
+    /^end/ { print; exit }
+    { if (lines <= last) { print; lines++ } else { print "end", $1, 0; exit } }' \
+    "$base.btr" >"$cut.btr" || return 1
+  cp "$base.img" "$cut.img" || return 1
+  "$runner" "$cut" | awk 'NR == 1 { for (i = 1; i <= NF; i++) if ($i == "cond_mpki") column = i; next }
+    column { print $column; found = 1 } END { exit !found }'
+}
+
+# The single-thread MPKI of each four-thread program, from its mpki_ test
+alone_mpki() {
+  local args=$1 result="" tid program value log
+  for tid in 0 1 2 3; do
+    program=$(echo "$args" | grep -o "+prog$tid=[^ ]*" | sed 's/.*\///')
+    log=$logs/mpki_$program.log
+    [ "$log" -nt "$build/obj/Vtb_top" ] || return 1
+    value=$(grep -m 1 "^mpki t0 $program " "$log" | awk '{print $4}')
+    [ -n "$value" ] || return 1
+    result+=" +mpki_alone$tid=$value"
+  done
+  echo "$result"
+}
+
+run_test() {
+  local name=$1 seed=$2 args=$3 log=$logs/$1.log status extra reason value
+  : >"$log"
+  if [[ $args == *@reference* ]]; then
+    if ! value=$(reference_mpki "$(echo "$args" | sed 's/.*+prog0=\([^ ]*\).*/\1/')"); then
+      echo "FAIL reference run of the immediate-update model did not complete" >"$log"
+      printf "FAIL %-22s seed %-3s %s\n" "$name" "$seed" "no reference MPKI" >"$logs/$name.result"
+      return
+    fi
+    args=${args/@reference/$value}
+  fi
+  if [[ $args == *@alone* ]]; then
+    if ! value=$(alone_mpki "$args"); then
+      echo "FAIL a single-thread MPKI run is missing" >"$log"
+      printf "FAIL %-22s seed %-3s %s\n" "$name" "$seed" "single-thread MPKI missing" >"$logs/$name.result"
+      return
+    fi
+    args=${args/@alone/$value}
+  fi
   # shellcheck disable=SC2086
   "$build/obj/Vtb_top" +verilator+seed+"$seed" +verilator+rand+reset+2 +seed="$seed" $args \
-    +verilator+coverage+file+"$logs/$name.dat" >"$log" 2>&1
+    +verilator+coverage+file+"$logs/$name.dat" >>"$log" 2>&1
   status=$?
   if [ $status -eq 0 ] && grep -q "^PASS " "$log"; then
-    passed=$((passed + 1))
-    extra=$(grep -m 1 -E "^target1 |^returns [^ ]+ executed=|fraction" "$log")
-    printf "PASS %-22s seed %-3s %s\n" "$name" "$seed" "$extra"
+    extra=$(grep -m 1 -E "^target[123] |^returns [^ ]+ executed=|fraction|^override2 |^write wait: longest" "$log")
+    printf "PASS %-22s seed %-3s %s\n" "$name" "$seed" "$extra" >"$logs/$name.result"
   else
-    failed=$((failed + 1))
     reason=$(grep -m 1 -E "^FAIL |%Error|Assertion" "$log")
-    printf "FAIL %-22s seed %-3s %s\n" "$name" "$seed" "${reason:-exit status $status, see $log}"
+    printf "FAIL %-22s seed %-3s %s\n" "$name" "$seed" "${reason:-exit status $status, see $log}" \
+      >"$logs/$name.result"
+  fi
+}
+
+# Run, the four-thread MPKI tests after the single-thread ones they compare with
+selected=()
+for entry in "${tests[@]}"; do
+  name=${entry%%|*}
+  echo "$name" | grep -q -E "$filter" && selected+=("$entry")
+done
+for phase in first second; do
+  for entry in "${selected[@]}"; do
+    IFS='|' read -r name seed args <<<"$entry"
+    [[ $args == *@alone* ]] && [ $phase = first ] && continue
+    [[ $args != *@alone* ]] && [ $phase = second ] && continue
+    rm -f "$logs/$name.result"
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+    run_test "$name" "$seed" "$args" &
+  done
+  wait
+done
+
+passed=0
+failed=0
+for entry in "${selected[@]}"; do
+  name=${entry%%|*}
+  if [ -f "$logs/$name.result" ]; then
+    cat "$logs/$name.result"
+    grep -q "^PASS" "$logs/$name.result" && passed=$((passed + 1)) || failed=$((failed + 1))
+  else
+    printf "FAIL %-22s no result\n" "$name"
+    failed=$((failed + 1))
   fi
 done
 

@@ -32,7 +32,10 @@ bind hc_bpu_top hc_chk_fetch u_chk_fetch (
     .mon_alloc_valid (mon_alloc_valid),
     .mon_alloc_tid   (mon_alloc_tid),
     .mon_alloc_handle(mon_alloc_handle),
-    .mon_sweep_busy  (mon_sweep_busy)
+    .mon_sweep_busy  (mon_sweep_busy),
+    .mon_override_valid(mon_override_valid),
+    .mon_override_tid(mon_override_tid),
+    .mon_grant_stall (mon_grant_stall)
 );
 
 bind hc_bpu_top hc_chk_ready u_chk_ready (
@@ -63,6 +66,14 @@ bind hc_bpu_top hc_chk_tables u_chk_tables (
     .bim_wr_row (mon_bim_wr_row),
     .bim_wr_data(mon_bim_wr_data),
     .bim_wr_mask(mon_bim_wr_mask),
+    .tage_rd_en (mon_tage_rd_en),
+    .tage_rd_row(mon_tage_rd_row),
+    .tage_wr_en (mon_tage_wr_en),
+    .tage_wr_row(mon_tage_wr_row),
+    .tage_wr_data(mon_tage_wr_data),
+    .tage_wr_mask(mon_tage_wr_mask),
+    .tage_wr_age(mon_tage_wr_age),
+    .age_busy   (mon_age_busy),
     .pkt_enqueue(mon_pkt_enqueue),
     .pkt_drop   (mon_pkt_drop),
     .sweep_busy (mon_sweep_busy)
@@ -114,7 +125,46 @@ bind hc_upd hc_chk_tables u_chk_tables (
     .bim_wr_row (bim_wr_row),
     .bim_wr_data(bim_wr_data),
     .bim_wr_mask(bim_wr_mask),
+    .tage_rd_en (tage_rd_en_s1),
+    .tage_rd_row(tage_rd_row_s1),
+    .tage_wr_en (tage_wr_en),
+    .tage_wr_row(tage_wr_row),
+    .tage_wr_data(tage_wr_data),
+    .tage_wr_mask(tage_wr_mask),
+    .tage_wr_age(tage_wr_age),
+    .age_busy   (age_busy),
     .pkt_enqueue(pkt_enqueue),
     .pkt_drop   (pkt_drop),
     .sweep_busy (sweep_busy)
+);
+
+bind hc_ghr hc_chk_folds #(
+    .HIST_BITS(HIST_BITS),
+    .LEN_1    (LEN_1),
+    .LEN_2    (LEN_2),
+    .LEN_3    (LEN_3),
+    .LEN_4    (LEN_4),
+    .LEN_5    (LEN_5),
+    .LEN_6    (LEN_6),
+    .LEN_7    (LEN_7)
+) u_chk_folds (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .repair_valid(repair_valid),
+    .repair_tid  (repair_tid),
+    .repair_kind (repair_kind),
+    .history     ({g_thread[3].history, g_thread[2].history, g_thread[1].history, g_thread[0].history}),
+    .head        ({g_thread[3].head_reg, g_thread[2].head_reg, g_thread[1].head_reg, g_thread[0].head_reg}),
+    .fold_idx    ({g_thread[3].fold_idx, g_thread[2].fold_idx, g_thread[1].fold_idx, g_thread[0].fold_idx}),
+    .fold_tag1   ({g_thread[3].fold_tag1, g_thread[2].fold_tag1, g_thread[1].fold_tag1, g_thread[0].fold_tag1}),
+    .fold_tag2   ({g_thread[3].fold_tag2, g_thread[2].fold_tag2, g_thread[1].fold_tag2, g_thread[0].fold_tag2})
+);
+
+bind hc_tage hc_chk_provider u_chk_provider (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .valid_s2     (valid_s2),
+    .tid_s2       (tid_s2),
+    .tage_hit_s2  (tage_hit_s2),
+    .tage_entry_s2(tage_entry_s2)
 );

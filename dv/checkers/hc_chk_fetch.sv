@@ -37,7 +37,10 @@ module hc_chk_fetch (
     input logic       mon_alloc_valid,
     input logic [1:0] mon_alloc_tid,
     input logic [5:0] mon_alloc_handle,
-    input logic       mon_sweep_busy
+    input logic       mon_sweep_busy,
+    input logic       mon_override_valid,
+    input logic [1:0] mon_override_tid,
+    input logic       mon_grant_stall
 );
 
   // Each checker reads only a few of the shared parameters
@@ -218,11 +221,12 @@ module hc_chk_fetch (
       stage_valid <= '0;
       stage_tid   <= '0;
     end else begin
-      // Any flush kills, erroneous or not, so usage errs low and the grant check stays lenient
+      // A repair kills the thread's blocks in s1 to s3, an override those in s1 and s2
       stage_valid[0] <= mon_grant_valid;
       stage_tid[0]   <= mon_grant_tid;
       for (int s = 1; s < 3; s++) begin
-        stage_valid[s] <= stage_valid[s-1] && !(proc_flush_ok && stage_tid[s-1] == proc_flush_tid);
+        stage_valid[s] <= stage_valid[s-1] && !(proc_flush_ok && stage_tid[s-1] == proc_flush_tid) &&
+                          !(mon_override_valid && stage_tid[s-1] == mon_override_tid);
         stage_tid[s]   <= stage_tid[s-1];
       end
     end
@@ -258,6 +262,30 @@ module hc_chk_fetch (
   assert property (@(posedge clk) disable iff (!rst_n)
     mon_grant_valid && proc_flush_ok |-> mon_grant_tid != proc_flush_tid)
   else $error("%m: thread %0d granted in its flush processing cycle", mon_grant_tid);
+
+  grant_not_in_stall :
+  assert property (@(posedge clk) disable iff (!rst_n) mon_grant_stall |-> !mon_grant_valid)
+  else $error("%m: thread %0d granted in an empty grant cycle", mon_grant_tid);
+
+  // Every block in s3 that no kill removed is allocated, and nothing else is
+  wire s3_alive = stage_valid[2] && !(proc_flush_ok && stage_tid[2] == proc_flush_tid);
+
+  alloc_follows_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mon_alloc_valid == s3_alive && (!mon_alloc_valid || mon_alloc_tid == stage_tid[2]))
+  else
+    $error(
+        "%m: allocation %b of thread %0d, the block granted three cycles ago is %0s (thread %0d)",
+        mon_alloc_valid,
+        mon_alloc_tid,
+        s3_alive ? "alive" : "killed or absent",
+        stage_tid[2]
+    );
+
+  override_allocates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mon_override_valid |-> s3_alive && stage_tid[2] == mon_override_tid)
+  else $error("%m: override of thread %0d without its block in s3", mon_override_tid);
 
   grant_not_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) mon_sweep_busy |-> !mon_grant_valid)

@@ -29,6 +29,15 @@ module hc_chk_ghr (
     input logic [ 5:0] repair_slot_type,
     input logic [ 1:0] repair_slot_taken,
 
+    input logic        ovr_valid_s3,
+    input logic [ 1:0] ovr_tid_s3,
+    input logic [ 9:0] ovr_head_s3,
+    input logic [15:0] ovr_path_s3,
+    input logic [ 1:0] ovr_push_count_s3,
+    input logic [ 1:0] ovr_push_bits_s3,
+    input logic        ovr_path_shift_s3,
+    input logic [ 1:0] ovr_path_bits_s3,
+
     input logic [3:0][   9:0] head,
     input logic [3:0][  15:0] path,
     input logic [3:0][1023:0] history
@@ -67,6 +76,7 @@ module hc_chk_ghr (
     for (t = 0; t < 4; t = t + 1) begin : g_thread
       wire repair_hit = repair_valid && repair_tid == t;
       wire restart = repair_hit && repair_kind == HC_FLUSH_RESTART;
+      wire override_hit = ovr_valid_s3 && ovr_tid_s3 == t;
       wire push_hit = valid_s1 && tid_s1 == t;
 
       logic [1023:0] history_next;
@@ -87,6 +97,12 @@ module hc_chk_ghr (
           end
           head_next = repair_head + 10'(repair_pushes);
           path_next = repair_path_next;
+        end else if (override_hit) begin
+          for (int k = 0; k < 2; k++) begin
+            if (k < ovr_push_count_s3) history_next[10'(ovr_head_s3+k)] = ovr_push_bits_s3[k];
+          end
+          head_next = ovr_head_s3 + 10'(ovr_push_count_s3);
+          path_next = ovr_path_shift_s3 ? {ovr_path_s3[13:0], ovr_path_bits_s3} : ovr_path_s3;
         end else if (push_hit) begin
           for (int k = 0; k < 2; k++) begin
             if (k < push_count_s1) history_next[10'(head[t]+k)] = push_bits_s1[k];
@@ -160,6 +176,16 @@ module hc_chk_ras (
     input logic [ 3:0] repair_ras_ptr,
     input logic [47:1] repair_ras_top,
 
+    input logic        ovr_valid_s3,
+    input logic [ 1:0] ovr_tid_s3,
+    input logic [47:5] ovr_pc_s3,
+    input logic [ 3:0] ovr_end_offset_s3,
+    input logic [ 5:0] ovr_slot_type_s3,
+    input logic [ 1:0] ovr_slot_rvc_s3,
+    input logic [ 1:0] ovr_slot_taken_s3,
+    input logic [ 3:0] ovr_ras_ptr_s3,
+    input logic [47:1] ovr_ras_top_s3,
+
     input logic [ 3:0][ 3:0] ptr,
     input logic [ 3:0][46:0] top,
     input logic [46:0]       stack[64]
@@ -181,11 +207,21 @@ module hc_chk_ras (
   wire repair_pop = repair_branch && repair_type == HC_TYPE_RET;
   wire [47:0] repair_return = {repair_start_pc, repair_offset, 1'b0} + (repair_rvc ? 48'd2 : 48'd4);
 
+  // An override restores the checkpoint and then applies the final block as in s1
+  wire ovr_slot = !ovr_slot_taken_s3[0];
+  wire [2:0] ovr_type = ovr_slot_type_s3[3*ovr_slot+:3];
+  wire ovr_taken = |ovr_slot_taken_s3;
+  wire ovr_push = ovr_taken && (ovr_type == HC_TYPE_CALL || ovr_type == HC_TYPE_INDCALL);
+  wire ovr_pop = ovr_taken && ovr_type == HC_TYPE_RET;
+  wire [47:0] ovr_return = {ovr_pc_s3, ovr_end_offset_s3, 1'b0} +
+      (ovr_slot_rvc_s3[ovr_slot] ? 48'd2 : 48'd4);
+
   genvar t;
   generate
     for (t = 0; t < 4; t = t + 1) begin : g_thread
       wire               repair_hit = repair_valid && repair_tid == t;
-      wire               s1_hit = valid_s1 && tid_s1 == t && !repair_hit;
+      wire               override_hit = ovr_valid_s3 && ovr_tid_s3 == t && !repair_hit;
+      wire               s1_hit = valid_s1 && tid_s1 == t && !repair_hit && !override_hit;
 
       logic [ 3:0]       ptr_next;
       logic [15:0][46:0] stack_now;
@@ -206,6 +242,15 @@ module hc_chk_ras (
             stack_next[ptr_next] = repair_return[47:1];
           end else if (repair_pop) begin
             ptr_next = repair_ras_ptr - 4'd1;
+          end
+        end else if (override_hit) begin
+          stack_next[ovr_ras_ptr_s3] = ovr_ras_top_s3;
+          ptr_next = ovr_ras_ptr_s3;
+          if (ovr_push) begin
+            ptr_next = ovr_ras_ptr_s3 + 4'd1;
+            stack_next[ptr_next] = ovr_return[47:1];
+          end else if (ovr_pop) begin
+            ptr_next = ovr_ras_ptr_s3 - 4'd1;
           end
         end else if (s1_hit && s1_push) begin
           ptr_next = ptr[t] + 4'd1;
@@ -230,7 +275,7 @@ module hc_chk_ras (
           repaired <= 1'b0;
         end else begin
           armed    <= 1'b1;
-          repaired <= repair_hit;
+          repaired <= repair_hit || override_hit;
         end
       end
 
@@ -397,6 +442,7 @@ module hc_chk_arb (
     input logic        repair_valid,
     input logic [ 1:0] repair_tid,
     input logic [ 1:0] repair_kind,
+    input logic        grant_stall,
 
     input logic       grant_valid_s0,
     input logic [1:0] grant_tid_s0
@@ -429,7 +475,7 @@ module hc_chk_arb (
       for (int u = 0; u < 4; u++) begin
         if (u != t) total = total + 10'(reserved[u]);
       end
-      eligible[t] = active[t] && !sweep_busy && !(repair_valid && repair_tid == t) &&
+      eligible[t] = active[t] && !sweep_busy && !grant_stall && !(repair_valid && repair_tid == t) &&
                     usage[t] < 8'd32 && total <= 10'd64;
     end
   end
@@ -597,6 +643,14 @@ bind hc_ghr hc_chk_ghr u_chk_ghr (
     .repair_slot_offset(repair_slot_offset),
     .repair_slot_type(repair_slot_type),
     .repair_slot_taken(repair_slot_taken),
+    .ovr_valid_s3(ovr_valid_s3),
+    .ovr_tid_s3(ovr_tid_s3),
+    .ovr_head_s3(ovr_head_s3),
+    .ovr_path_s3(ovr_path_s3),
+    .ovr_push_count_s3(ovr_push_count_s3),
+    .ovr_push_bits_s3(ovr_push_bits_s3),
+    .ovr_path_shift_s3(ovr_path_shift_s3),
+    .ovr_path_bits_s3(ovr_path_bits_s3),
     .head({g_thread[3].head_reg, g_thread[2].head_reg, g_thread[1].head_reg, g_thread[0].head_reg}),
     .path({g_thread[3].path_reg, g_thread[2].path_reg, g_thread[1].path_reg, g_thread[0].path_reg}),
     .history({g_thread[3].history, g_thread[2].history, g_thread[1].history, g_thread[0].history})
@@ -622,6 +676,15 @@ bind hc_ras hc_chk_ras u_chk_ras (
     .repair_start_pc(repair_start_pc),
     .repair_ras_ptr(repair_ras_ptr),
     .repair_ras_top(repair_ras_top),
+    .ovr_valid_s3(ovr_valid_s3),
+    .ovr_tid_s3(ovr_tid_s3),
+    .ovr_pc_s3(ovr_pc_s3),
+    .ovr_end_offset_s3(ovr_end_offset_s3),
+    .ovr_slot_type_s3(ovr_slot_type_s3),
+    .ovr_slot_rvc_s3(ovr_slot_rvc_s3),
+    .ovr_slot_taken_s3(ovr_slot_taken_s3),
+    .ovr_ras_ptr_s3(ovr_ras_ptr_s3),
+    .ovr_ras_top_s3(ovr_ras_top_s3),
     .ptr({g_thread[3].ptr_reg, g_thread[2].ptr_reg, g_thread[1].ptr_reg, g_thread[0].ptr_reg}),
     .top({g_thread[3].top_reg, g_thread[2].top_reg, g_thread[1].top_reg, g_thread[0].top_reg}),
     .stack(entry_value)

@@ -28,6 +28,14 @@ package hc_tb_pkg;
   import "DPI-C" function longint hcm_counter(input int index);
   import "DPI-C" function int hcm_status_errors();
   import "DPI-C" function int hcm_clear_errors(input int w1c);
+  import "DPI-C" function int hcm_age_period(input int period);
+  import "DPI-C" function int hcm_tage_read(input int row_valid, input bit [69:0] rows);
+  import "DPI-C" function int hcm_override(input int tid);
+  import "DPI-C" function int hcm_tage_write(input int table_number, input int row,
+                                             input bit [43:0] data, input bit [43:0] mask,
+                                             input int source);
+  import "DPI-C" function longint hcm_usealt(input int tid);
+  import "DPI-C" function longint hcm_provider_count(input int table_number);
 
   localparam longint unsigned ImageBase = 64'h10000;
   localparam int NoBranch = -1;
@@ -261,6 +269,8 @@ package hc_tb_pkg;
     bit              div_taken;
     longint unsigned div_pc;
     longint          div_ready;
+    int              div_pos;
+    int              div_count;
 
     int              kept_limit = 16;
     bit              has_stop;
@@ -431,6 +441,8 @@ package hc_tb_pkg;
     int wrong_resolve_permille = 500;
     int error_permille = 0;
     int retire_permille = 1000;
+    int outside_permille = 0;
+    int restart_retires = 0;
   endclass
 
   // Correct path, wrong path, resolves, flushes and retires of all threads
@@ -461,6 +473,10 @@ package hc_tb_pkg;
     string      wrong_target_notes[$];
     bit         unresolved_handle[64];
     longint     reused_unresolved;
+    bit         flush_named_oldest;
+    Block       repeat_block;
+    longint     outside_flushes;
+    longint     restart_retires;
 
     function new(Rng rng, Knobs knobs);
       this.rng = rng;
@@ -547,6 +563,8 @@ package hc_tb_pkg;
       block.div_taken = taken;
       block.div_pc = redirect;
       block.div_ready = now + rng.between(knobs.flush_min, knobs.flush_max);
+      block.div_pos = thread.pos;
+      block.div_count = thread.count;
       block.kept_limit = offset + 1;
       thread.div_block = block;
       thread.exp_pc = redirect;
@@ -680,6 +698,14 @@ package hc_tb_pkg;
       end
     endfunction
 
+    function void discard_younger(ThreadState thread, int index);
+      for (int i = thread.blocks.size() - 1; i > index; i--) begin
+        forget_block(thread.blocks[i]);
+        if (thread.div_block == thread.blocks[i]) thread.div_block = null;
+        thread.blocks.delete(i);
+      end
+    endfunction
+
     // Apply a flush to the backend state once it has been chosen for the port
     function void apply_flush(ThreadState thread, Block named, int kind, int offset, longint now);
       int index = -1;
@@ -695,11 +721,8 @@ package hc_tb_pkg;
       end
 
       foreach (thread.blocks[i]) if (thread.blocks[i] == named) index = i;
-      for (int i = thread.blocks.size() - 1; i > index; i--) begin
-        forget_block(thread.blocks[i]);
-        if (thread.div_block == thread.blocks[i]) thread.div_block = null;
-        thread.blocks.delete(i);
-      end
+      flush_named_oldest = index == 0;
+      discard_younger(thread, index);
 
       if (kind == KindReplay) begin
         foreach (named.instrs[i]) begin
@@ -741,6 +764,8 @@ package hc_tb_pkg;
       int         pick, count, which;
 
       flush.valid = 0;
+      flush_named_oldest = 0;
+      if (repeat_block != null) return repeat_flush();
       foreach (threads[t]) begin
         if (threads[t].restart_due && now >= threads[t].restart_at) begin
           thread = threads[t];
@@ -789,6 +814,88 @@ package hc_tb_pkg;
                   rng.below(2), rng.below(2), block.div_pc, 0};
       apply_flush(thread, block, block.div_kind, block.div_offset, now);
       return flush;
+    endfunction
+
+    // A flush outside the kept range of a block whose mispredict has already been flushed.
+    // The same mispredict is flushed again in the next cycle, which puts the cut, the record
+    // and the history back, so the thread goes on along the trace.
+    function flush_t choose_outside_flush(longint now);
+      flush_t     flush;
+      Block       candidates[$];
+      Block       block;
+      ThreadState thread;
+      int         index;
+      int         kind;
+      int         offset;
+
+      flush.valid = 0;
+      foreach (threads[t]) begin
+        if (!threads[t].started || threads[t].finished || threads[t].restart_due) continue;
+        foreach (threads[t].blocks[i]) begin
+          block = threads[t].blocks[i];
+          if (block.path == PathCorrect && block.diverged && block.div_kind == KindMispredict &&
+              threads[t].div_block != block && !block.has_stop &&
+              (block.div_offset < 15 || block.start_offset() > 0))
+            candidates.push_back(block);
+        end
+      end
+      if (candidates.size() == 0) return flush;
+
+      block = candidates[rng.below(candidates.size())];
+      thread = threads[block.tid];
+      if (block.div_offset == 15 || (block.start_offset() > 0 && rng.below(4) == 0))
+        offset = rng.below(block.start_offset());
+      else
+        offset = rng.between(block.div_offset + 1, 15);
+      kind = rng.below(3) == 0 ? KindMispredict : (rng.below(2) == 0 ? KindReplay : KindNotBranch);
+      flush = '{1, block.tid, kind, block.handle, offset, rng.below(8), rng.below(2),
+                rng.below(2), block.div_pc, 0};
+
+      index = -1;
+      foreach (thread.blocks[i]) if (thread.blocks[i] == block) index = i;
+      flush_named_oldest = index == 0;
+      discard_younger(thread, index);
+      thread.exp_pc = block.div_pc;
+      thread.pos = block.div_pos;
+      thread.count = block.div_count;
+      thread.stopped = 0;
+      if (block.retire_after < now + 3) block.retire_after = now + 3;
+      repeat_block = block;
+      flushes_by_kind[kind]++;
+      outside_flushes++;
+      last_flush_cycle = now;
+      return flush;
+    endfunction
+
+    function flush_t repeat_flush();
+      Block block = repeat_block;
+      repeat_block = null;
+      flushes_by_kind[KindMispredict]++;
+      flush_named_oldest = threads[block.tid].blocks[0] == block;
+      return '{1, block.tid, KindMispredict, block.handle, block.div_offset, block.div_type,
+               block.div_rvc, block.div_taken, block.div_pc, 0};
+    endfunction
+
+    // A restart of a thread in the cycle of a retire of its oldest block, so the retire
+    // names a block that the restart has just discarded
+    function bit choose_restart_retire(longint now, output flush_t flush, output retire_port_t retire);
+      ThreadState thread;
+      int first = rng.below(4);
+      flush.valid = 0;
+      retire.valid = 0;
+      for (int i = 0; i < 4; i++) begin
+        thread = threads[(first + i) % 4];
+        if (!thread.enabled || thread.idle || !thread.started || thread.finished ||
+            thread.restart_due || thread.next_workload != null || thread.blocks.size() == 0)
+          continue;
+        retire = '{1, thread.tid, thread.blocks[0].handle, thread.blocks[0].kept_instructions(), 1};
+        flush = '{1, thread.tid, KindRestart, rng.below(64), rng.below(16), rng.below(8),
+                  rng.below(2), rng.below(2), thread.workload.start_pc, 0};
+        apply_flush(thread, null, KindRestart, 0, now);
+        restart_retires++;
+        return 1;
+      end
+      return 0;
     endfunction
 
     function resolve_port_t choose_resolve(longint now);

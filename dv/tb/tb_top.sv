@@ -137,6 +137,19 @@ module tb_top;
   wire        mon_pkt_enqueue = u_bpu.mon_pkt_enqueue;
   wire        mon_pkt_drop = u_bpu.mon_pkt_drop;
   wire        mon_sweep_busy = u_bpu.mon_sweep_busy;
+  wire         mon_tage_rd_en = u_bpu.mon_tage_rd_en;
+  wire [ 69:0] mon_tage_rd_row = u_bpu.mon_tage_rd_row;
+  wire [  6:0] mon_tage_wr_en = u_bpu.mon_tage_wr_en;
+  wire [ 69:0] mon_tage_wr_row = u_bpu.mon_tage_wr_row;
+  wire [307:0] mon_tage_wr_data = u_bpu.mon_tage_wr_data;
+  wire [307:0] mon_tage_wr_mask = u_bpu.mon_tage_wr_mask;
+  wire [  6:0] mon_tage_wr_age = u_bpu.mon_tage_wr_age;
+  wire         mon_age_busy = u_bpu.mon_age_busy;
+  wire         mon_override_valid = u_bpu.mon_override_valid;
+  wire [  1:0] mon_override_tid = u_bpu.mon_override_tid;
+  wire [ 15:0] mon_usealt = u_bpu.mon_usealt;
+  wire         mon_grant_stall = u_bpu.mon_grant_stall;
+  wire         mon_wait_blocked = u_bpu.mon_wait_blocked;
 
   // BTB contents as written at the RAM wrappers, for the return targets seen with RAS_EN clear
   typedef struct packed {
@@ -189,6 +202,7 @@ module tb_top;
   longint retire_error_cycle = -1;
   bit [3:0] hold_register;
   bit [3:0] ctrl_shadow = 4'hF;
+  bit [4:0] age_period_shadow = 5'd18;
   longint counter_adjust[15];
 
   // This cycle's port transactions
@@ -237,6 +251,50 @@ module tb_top;
   longint btb_evictions;
   longint btb_kind_rewrites;
   int     proto_errors_sent;
+
+  // Overrides: next grant of the thread after each, and its killed blocks
+  localparam int OverrideBins = 8;
+  longint override_cycle[4] = '{-1, -1, -1, -1};
+  bit     override_disturbed[4];
+  longint override_next_grant[OverrideBins + 1];
+  longint overrides_seen;
+  longint overrides_late;
+  longint override_killed;
+
+  // Write wait and aging sweeps
+  int     blocked_run;
+  int     blocked_run_max;
+  longint blocked_cycles;
+  longint stall_cycles;
+  bit     sweep_running;
+  longint sweep_first_cycle;
+  longint sweep_last_cycle;
+  longint sweep_buffer_cycles;
+  longint sweep_blocked_cycles;
+  int     sweep_next_row[7];
+  longint sweeps_done;
+  longint sweep_longest;
+  longint sweep_slack_min = -1;
+
+  // Tagged rows: last read per thread, last aging write and last allocation
+  localparam int MeetWindow = 16;
+  longint row_read_cycle[7][1024][4];
+  longint row_age_cycle[7][1024];
+  longint row_alloc_cycle[7][1024];
+  longint age_alloc_meets;
+  longint cross_thread_allocs;
+  longint tage_allocations;
+
+  // Training packets of each thread, for flushes of the oldest block
+  int     retire_tid_ring[Ring];
+  longint retire_cycle_ring[Ring];
+  longint packet_cycle[4] = '{-1, -1, -1, -1};
+  bit     flush_now_oldest;
+  longint oldest_flush_buffered;
+
+  // Flush processing cycles without any grant while another thread was running
+  longint repair_idle_cycles;
+  longint counter_value[15];
 
   function automatic void fail(string message);
     $display("FAIL %s seed %0d cycle %0d: %s", test_name, seed, cycle, message);
@@ -295,6 +353,8 @@ module tb_top;
     knobs.replay_permille = plusarg_int("replay", knobs.replay_permille);
     knobs.wrong_resolve_permille = plusarg_int("wrong_resolve", knobs.wrong_resolve_permille);
     knobs.error_permille = plusarg_int("errors", knobs.error_permille);
+    knobs.outside_permille = plusarg_int("outside", knobs.outside_permille);
+    knobs.restart_retires = plusarg_int("restart_retires", knobs.restart_retires);
   endfunction
 
   function automatic void reset_bench_state();
@@ -306,9 +366,17 @@ module tb_top;
     foreach (alloc_order[t]) alloc_order[t].delete();
     foreach (counter_adjust[i]) counter_adjust[i] = 0;
     ctrl_shadow = 4'hF;
+    age_period_shadow = 5'd18;
     hold_register = 0;
     foreach (btb_shadow[row, way]) btb_shadow[row][way] = '0;
     ready_seen = 0;
+    sweep_running = 0;
+    blocked_run = 0;
+    foreach (row_age_cycle[i, row]) begin
+      row_age_cycle[i][row] = -1000;
+      row_alloc_cycle[i][row] = -1000;
+      for (int t = 0; t < 4; t++) row_read_cycle[i][row][t] = -1000;
+    end
   endfunction
 
   // Drive point: fetch model and backend choices for this cycle
@@ -320,6 +388,7 @@ module tb_top;
     int handle;
 
     flush_now = '{default: 0};
+    flush_now_oldest = 0;
     resolve_now = '{default: 0};
     retire_now = '{default: 0};
     transfer_blocked = 0;
@@ -362,7 +431,11 @@ module tb_top;
           proto_errors_sent++;
         end
       end else if (!error_cycle) begin
-        flush_now = backend.choose_flush(cycle + 1);
+        if (backend.repeat_block == null && knobs.outside_permille > 0 &&
+            rng.chance(knobs.outside_permille))
+          flush_now = backend.choose_outside_flush(cycle + 1);
+        if (!flush_now.valid) flush_now = backend.choose_flush(cycle + 1);
+        flush_now_oldest = backend.flush_named_oldest;
       end
 
       if (error_mask[1]) begin
@@ -391,6 +464,9 @@ module tb_top;
           retire_now = '{1, tid, handle, rng.below(17), 1};
           proto_errors_sent++;
         end
+      end else if (backend.restart_retires < knobs.restart_retires && backend.repeat_block == null &&
+                   !flush_now.valid && rng.chance(2)) begin
+        if (backend.choose_restart_retire(cycle + 1, flush_now, retire_now)) proto_errors_sent++;
       end else begin
         retire_now = backend.choose_retire(cycle + 1);
       end
@@ -557,6 +633,145 @@ module tb_top;
     end
   endfunction
 
+  function automatic bit other_thread_running(int tid);
+    ThreadState thread;
+    foreach (backend.threads[u]) begin
+      thread = backend.threads[u];
+      if (u == tid || !thread.enabled || thread.idle || !thread.started || thread.finished ||
+          thread.restart_due || repair_flush_cycle[u] == cycle - 1)
+        continue;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // An override in cycle x kills the thread's grants of x-1 and x-2, and the thread can be
+  // granted again in x
+  function automatic void measure_overrides();
+    int tid;
+    int bin;
+    if (mon_override_valid) begin
+      tid = mon_override_tid;
+      overrides_seen++;
+      for (int back = 1; back <= 2; back++) begin
+        if (grant_cycle_ring[(cycle - back) % Ring] == cycle - back &&
+            grant_tid_ring[(cycle - back) % Ring] == tid)
+          override_killed++;
+      end
+      override_cycle[tid] = cycle;
+      override_disturbed[tid] = 0;
+    end
+
+    if (mon_grant_valid && override_cycle[mon_grant_tid] >= 0) begin
+      tid = mon_grant_tid;
+      bin = int'(cycle - override_cycle[tid]);
+      override_next_grant[bin < OverrideBins ? bin : OverrideBins]++;
+      if (bin != 0 && !override_disturbed[tid]) overrides_late++;
+      override_cycle[tid] = -1;
+    end
+
+    // A flush or an empty grant cycle explains a later grant
+    foreach (override_cycle[t]) begin
+      if (override_cycle[t] < 0) continue;
+      if (mon_grant_stall || (flush_now.valid && !flush_now.erroneous && flush_now.tid == t))
+        override_disturbed[t] = 1;
+    end
+  endfunction
+
+  // Blocked runs, empty grant cycles and the aging sweep bound
+  function automatic void measure_write_wait();
+    longint length;
+    longint bound;
+    bit     done;
+
+    if (mon_wait_blocked) begin
+      blocked_run++;
+      blocked_cycles++;
+      if (blocked_run > blocked_run_max) blocked_run_max = blocked_run;
+    end else begin
+      blocked_run = 0;
+    end
+    if (mon_grant_stall) stall_cycles++;
+    if (mon_grant_stall && mon_grant_valid) fail("grant in an empty grant cycle");
+
+    for (int i = 0; i < 7; i++) begin
+      if (!(mon_tage_wr_en[i] && mon_tage_wr_age[i])) continue;
+      if (!mon_age_busy) fail($sformatf("T%0d aging write while no sweep is running", i + 1));
+      if (!sweep_running) begin
+        sweep_running = 1;
+        sweep_first_cycle = cycle;
+        sweep_buffer_cycles = 0;
+        sweep_blocked_cycles = 0;
+        foreach (sweep_next_row[k]) sweep_next_row[k] = 0;
+      end
+      if (int'(mon_tage_wr_row[10*i+:10]) != sweep_next_row[i])
+        fail($sformatf("T%0d aging write to row %0d, expected row %0d", i + 1,
+                       mon_tage_wr_row[10*i+:10], sweep_next_row[i]));
+      sweep_next_row[i]++;
+      sweep_last_cycle = cycle;
+    end
+
+    if (sweep_running) begin
+      if (|(mon_tage_wr_en & ~mon_tage_wr_age)) sweep_buffer_cycles++;
+      if (mon_wait_blocked) sweep_blocked_cycles++;
+      done = 1;
+      foreach (sweep_next_row[k]) done &= sweep_next_row[k] == 1024;
+      if (done) begin
+        // Every table advances in each cycle in which it is neither written by the buffer
+        // nor blocked by a read of its row
+        length = sweep_last_cycle - sweep_first_cycle + 1;
+        bound = 1024 + sweep_buffer_cycles + sweep_blocked_cycles;
+        if (length > bound)
+          fail($sformatf("aging sweep took %0d cycles, bound %0d (%0d buffer write and %0d blocked cycles)",
+                         length, bound, sweep_buffer_cycles, sweep_blocked_cycles));
+        if (length > sweep_longest) sweep_longest = length;
+        if (sweep_slack_min < 0 || bound - length < sweep_slack_min) sweep_slack_min = bound - length;
+        sweeps_done++;
+        sweep_running = 0;
+      end
+    end
+  endfunction
+
+  // Aging writes near allocations on one row, and allocations into rows that another
+  // thread has just read
+  function automatic void measure_tagged_rows();
+    int tid;
+    int row;
+    bit [43:0] mask;
+    bit [21:0] entry;
+    longint last_grant = cycle - 1;
+
+    if (mon_tage_rd_en && grant_cycle_ring[last_grant % Ring] == last_grant) begin
+      tid = grant_tid_ring[last_grant % Ring];
+      for (int i = 0; i < 7; i++) row_read_cycle[i][mon_tage_rd_row[10*i+:10]][tid] = cycle;
+    end
+
+    if (mon_sweep_busy) return;
+    for (int i = 0; i < 7; i++) begin
+      if (!mon_tage_wr_en[i]) continue;
+      row = int'(mon_tage_wr_row[10*i+:10]);
+      mask = mon_tage_wr_mask[44*i+:44];
+      if (mon_tage_wr_age[i]) begin
+        if (cycle - row_alloc_cycle[i][row] <= MeetWindow) age_alloc_meets++;
+        row_age_cycle[i][row] = cycle;
+        continue;
+      end
+      for (int half = 0; half < 2; half++) begin
+        if (mask[22*half+:22] != '1) continue;
+        entry = mon_tage_wr_data[44*i+22*half+:22];
+        tage_allocations++;
+        row_alloc_cycle[i][row] = cycle;
+        if (cycle - row_age_cycle[i][row] <= MeetWindow) age_alloc_meets++;
+        for (int t = 0; t < 4; t++) begin
+          if (t != int'(entry[21:20]) && cycle - row_read_cycle[i][row][t] <= MeetWindow) begin
+            cross_thread_allocs++;
+            break;
+          end
+        end
+      end
+    end
+  endfunction
+
   // Sample point: observe, call the model in event order, then update the fetch and backend models
   function automatic void sample_ports();
     Block  block;
@@ -573,6 +788,12 @@ module tb_top;
 
     check_model(hcm_cycle(cycle), "cycle start");
 
+    // Use-alternate counters as the s2 stage reads them in this cycle
+    for (int t = 0; t < 4; t++)
+      if (longint'(mon_usealt[4*t+:4]) != hcm_usealt(t))
+        fail($sformatf("thread %0d use-alternate counter is %0d, model has %0d", t,
+                       mon_usealt[4*t+:4], hcm_usealt(t)));
+
     if (verbose)
       $display("cycle %0d: ready %0d grant %0d/t%0d/%h alloc %0d/t%0d/h%0d ft %0d%0d/t%0d/h%0d/%h btb_wr %b/%0d bim_wr %0d/%0d sweep %0d pkt %0d%0d rs %0d fl %0d rt %0d",
                cycle, bpu_ready, mon_grant_valid, mon_grant_tid, mon_grant_pc, mon_alloc_valid,
@@ -584,10 +805,16 @@ module tb_top;
       if (apb_paddr == 12'h004) begin
         if (apb_pstrb[0]) ctrl_shadow = apb_pwdata[3:0];
         check_model(hcm_ctrl_write(int'(ctrl_shadow)), "CTRL write");
+      end else if (apb_paddr == 12'h008) begin
+        if (apb_pstrb[0]) age_period_shadow = apb_pwdata[4:0];
+        check_model(hcm_age_period(int'(age_period_shadow)), "AGE_PERIOD write");
       end else if (apb_paddr == 12'h00C) begin
         check_model(hcm_clear_errors(apb_pstrb[0] ? int'(apb_pwdata[2:1]) << 1 : 0), "STATUS write");
       end
     end
+
+    check_model(hcm_tage_read(int'(mon_tage_rd_en), mon_tage_rd_row), "tagged read");
+    if (mon_override_valid) check_model(hcm_override(int'(mon_override_tid)), "override");
 
     if (mon_grant_valid) begin
       grants++;
@@ -622,6 +849,13 @@ module tb_top;
     if (mon_bim_wr_en)
       check_model(hcm_bim_write(int'(mon_bim_wr_row), mon_bim_wr_data, mon_bim_wr_mask,
                                 int'(mon_sweep_busy)), "bimodal write");
+    for (int i = 0; i < 7; i++) begin
+      if (mon_tage_wr_en[i])
+        check_model(hcm_tage_write(i + 1, int'(mon_tage_wr_row[10*i+:10]), mon_tage_wr_data[44*i+:44],
+                                   mon_tage_wr_mask[44*i+:44],
+                                   mon_sweep_busy ? 2 : (mon_tage_wr_age[i] ? 1 : 0)),
+                    $sformatf("T%0d write", i + 1));
+    end
 
     if (bpu_ready) begin
       if (resolve_now.valid)
@@ -639,6 +873,9 @@ module tb_top;
 
     if (!bpu_ready) return;
     track_ports();
+    measure_overrides();
+    measure_write_wait();
+    measure_tagged_rows();
 
     if (flush_now.valid && !flush_now.erroneous && mon_grant_valid && mon_grant_tid == flush_now.tid)
       flush_grant_same++;
@@ -660,6 +897,22 @@ module tb_top;
         if (mon_grant_valid && mon_grant_tid != t) repair_other_grants++;
       end
     end
+    foreach (repair_flush_cycle[t]) begin
+      if (repair_flush_cycle[t] >= 0 && cycle == repair_flush_cycle[t] + 1 && !mon_grant_valid &&
+          !mon_grant_stall && other_thread_running(t))
+        repair_idle_cycles++;
+    end
+
+    // Flushes of a thread's oldest block while the packet of the block before it is in the buffer
+    ring_index = int'(cycle % Ring);
+    retire_cycle_ring[ring_index] = retire_now.valid && !retire_now.erroneous ? cycle : -1;
+    retire_tid_ring[ring_index] = retire_now.tid;
+    if (mon_pkt_enqueue && retire_cycle_ring[(cycle - 3) % Ring] == cycle - 3)
+      packet_cycle[retire_tid_ring[(cycle - 3) % Ring]] = cycle;
+    if (flush_now.valid && !flush_now.erroneous && flush_now.kind != KindRestart && flush_now_oldest &&
+        packet_cycle[flush_now.tid] >= cycle - 1)
+      oldest_flush_buffered++;
+
     // A restart during the initialization sweep waits for the sweep, so it is not measured
     if (flush_now.valid && !flush_now.erroneous && !mon_sweep_busy)
       repair_flush_cycle[flush_now.tid] = cycle;
@@ -805,6 +1058,7 @@ module tb_top;
       if (value != expected)
         fail($sformatf("%s reads %0d, model expects %0d", counter_name(i), value, expected));
       $display("counter %-10s %0d", counter_name(i), value);
+      counter_value[i] = longint'(value);
     end
     apb_read(12'h00C, status);
     if (status[0]) fail("STATUS.SWEEP_BUSY still set at the end");
@@ -1013,6 +1267,18 @@ module tb_top;
     toggle_done = 1;
   endtask
 
+  // TAGE_EN and AGE_EN each cleared and set at random, PRED_EN and RAS_EN left on
+  task automatic toggle_tage_en();
+    bit [31:0] value;
+    while (!toggle_stop) begin
+      wait_cycles(apb_rng.between(150, 600));
+      value = 32'h5 | (apb_rng.below(2) << 1) | (apb_rng.below(2) << 3);
+      apb_write(12'h004, value);
+    end
+    apb_write(12'h004, 32'h0000_000F);
+    toggle_done = 1;
+  endtask
+
   function automatic void require(string plusarg, longint seen, string what);
     int needed = plusarg_int(plusarg, -1);
     $display("%s: %0d", what, seen);
@@ -1066,6 +1332,84 @@ module tb_top;
     require("need_ras_differs", returns_ras_differs, "stack-predicted returns that differ from the BTB");
   endfunction
 
+  function automatic real thread_mpki(int tid);
+    if (counter_value[3*tid] == 0) return 0.0;
+    return 1000.0 * real'(counter_value[3*tid+2]) / real'(counter_value[3*tid]);
+  endfunction
+
+  function automatic void report_tagged();
+    string  line;
+    longint count;
+    real    mpki;
+    real    reference;
+
+    line = "";
+    for (int bin = 0; bin <= OverrideBins; bin++)
+      line = {line, $sformatf(" %s%0d:%0d", bin == OverrideBins ? ">=" : "+", bin, override_next_grant[bin])};
+    $display("overrides %0d, killed grants %0d, next grant of the thread after the override%s",
+             overrides_seen, override_killed, line);
+    require("need_overrides", overrides_seen, "overrides");
+    if ($test$plusargs("measure_override")) begin
+      $display("override2 cost: killed per override %0.3f, late grants without a flush or empty cycle %0d",
+               overrides_seen == 0 ? 0.0 : real'(override_killed) / real'(overrides_seen), overrides_late);
+      if (overrides_late != 0)
+        fail($sformatf("%0d overridden threads were not granted in the override cycle", overrides_late));
+    end
+
+    $display("write wait: longest blocked run %0d cycles, %0d blocked cycles, %0d empty grant cycles",
+             blocked_run_max, blocked_cycles, stall_cycles);
+    $display("write wait: dropped packets %0d", counter_value[12]);
+    require("need_grant_stalls", stall_cycles, "empty grant cycles of the write wait bound");
+    if ($test$plusargs("measure_wait") && blocked_run_max + 1 > 6)
+      fail($sformatf("a write waited %0d cycles for reads, bound 6", blocked_run_max + 1));
+    $display("aging sweeps %0d, longest %0d cycles, least slack to the bound %0d", sweeps_done,
+             sweep_longest, sweep_slack_min);
+    require("need_sweeps", sweeps_done, "completed aging sweeps");
+    require("need_allocations", tage_allocations, "tagged allocations");
+    require("need_age_meets", age_alloc_meets, "aging writes and allocations on one row within 16 cycles");
+    require("need_cross_allocs", cross_thread_allocs,
+            "allocations into a row that another thread read within 16 cycles");
+    require("need_oldest_buffered", oldest_flush_buffered,
+            "flushes of the oldest block with the previous packet of its thread in flight");
+    require("need_outside_flushes", backend.outside_flushes, "flushes outside the kept range");
+    require("need_restart_retires", backend.restart_retires, "retires with a restart of their thread");
+    require("need_fold_wrap", hc_chk_pkg::fold_wrap_checks, "T7 fold checks across the buffer wrap");
+
+    if ($test$plusargs("measure_others")) begin
+      $display("target4 flush processing cycles without a grant while another thread ran: %0d",
+               repair_idle_cycles);
+      if (repair_idle_cycles != 0) fail("another thread lost a grant in a flush processing cycle");
+    end
+
+    if ($test$plusargs("measure_providers")) begin
+      for (int i = 0; i <= 7; i++) begin
+        count = hcm_provider_count(i);
+        if (count < 0) fail("the reference model does not report provider counts");
+        $display("providers %s %0d", i == 0 ? "base" : $sformatf("T%0d", i), count);
+        if (i > 0) require($sformatf("need_provider%0d", i), count, $sformatf("slots provided by T%0d", i));
+      end
+    end
+
+    for (int t = 0; t < 4; t++) begin
+      if (!backend.threads[t].enabled || backend.threads[t].idle) continue;
+      mpki = thread_mpki(t);
+      $display("mpki t%0d %s %0.4f", t, backend.threads[t].workload.short_name(), mpki);
+      if ($value$plusargs($sformatf("mpki_ref%0d=%%f", t), reference)) begin
+        $display("target2 %s mpki=%0.4f reference=%0.4f ratio=%0.4f", backend.threads[t].workload.short_name(),
+                 mpki, reference, reference == 0.0 ? 0.0 : mpki / reference);
+        if (mpki > 1.05 * reference)
+          fail($sformatf("thread %0d MPKI %0.4f is more than 5%% above the reference %0.4f", t, mpki, reference));
+      end
+      if ($value$plusargs($sformatf("mpki_alone%0d=%%f", t), reference)) begin
+        $display("target3 %s mpki=%0.4f alone=%0.4f ratio=%0.4f", backend.threads[t].workload.short_name(),
+                 mpki, reference, reference == 0.0 ? 0.0 : mpki / reference);
+        if (mpki > 1.2 * reference)
+          fail($sformatf("thread %0d MPKI %0.4f is more than 20%% above its single-thread run %0.4f", t,
+                         mpki, reference));
+      end
+    end
+  endfunction
+
   task automatic report();
     real fraction;
     longint unsigned finished_instructions = 0;
@@ -1097,6 +1441,7 @@ module tb_top;
     require("need_btb_evictions", btb_evictions, "BTB allocations into a full set");
     require("need_kind_rewrites", btb_kind_rewrites, "BTB slots with only type and RVC rewritten");
     report_returns();
+    report_tagged();
 
     if ($test$plusargs("measure_bubbles")) begin
       fraction = taken_blocks == 0 ? 0.0 : real'(taken_next_cycle) / real'(taken_blocks);
@@ -1164,6 +1509,10 @@ module tb_top;
       wait_ready();
       apb_write(12'h004, ctrl_value);
     end
+    if ($value$plusargs("age_period=%d", ctrl_value)) begin
+      wait_ready();
+      apb_write(12'h008, ctrl_value);
+    end
 
     case (test_name)
       "apb": run_apb_checks();
@@ -1180,6 +1529,12 @@ module tb_top;
           toggle_ras_en();
         join_none
       end
+      "tage_en": begin
+        traffic_on = 1;
+        fork
+          toggle_tage_en();
+        join_none
+      end
       "throughput": begin
         traffic_on = 1;
         wait_ready();
@@ -1191,7 +1546,7 @@ module tb_top;
 
     wait_for_traffic_end();
     traffic_on = 0;
-    if (test_name == "pred_en" || test_name == "ras_en") begin
+    if (test_name == "pred_en" || test_name == "ras_en" || test_name == "tage_en") begin
       toggle_stop = 1;
       while (!toggle_done) @(sample_ev);
     end

@@ -392,6 +392,62 @@ def swapcond(p):
     swap_loop(p, False)
 
 
+def period(length):
+    # Inner loop that falls through once every LENGTH conditional branches, counting the
+    # outer branch, so only a history of LENGTH branches sees the exit coming
+    def build(p):
+        p.label("start")
+        p.op(4, "addi", "a0", "zero", 20000 // length)
+        p.align(32)
+        p.label("outer")
+        p.op(4, "addi", "a1", "zero", length - 1)
+        p.label("inner")
+        p.op(2, "c.addi", "a1", -1)
+        p.op(2, "c.bnez", "a1", "inner")
+        p.op(2, "c.addi", "a0", -1)
+        p.op(2, "c.bnez", "a0", "outer")
+        exit_sequence(p)
+    return build
+
+
+def alternate(p):
+    # One-window loop whose inner branch alternates, so one thread rereads the same rows
+    p.label("start")
+    p.op(4, "addi", "a0", "zero", 2000)
+    p.align(32)
+    p.label("loop")
+    p.op(2, "c.addi", "a0", -1)
+    p.op(4, "andi", "a2", "a0", 1)
+    p.op(2, "c.beqz", "a2", "skip")
+    p.op(2, "c.addi", "a1", 1)
+    p.label("skip")
+    p.op(2, "c.bnez", "a0", "loop")
+    exit_sequence(p)
+
+
+def twin(first):
+    # Two copies of a one-window loop 16 KB apart. Address bit 14 flips index bit 9 as thread
+    # 1 does, so thread 0 in the first copy and thread 1 in the second read the same tagged rows
+    def build(p):
+        for copy in range(2):
+            p.pad_to(BASE + 0x40 + copy * 0x4000)
+            if copy == first:
+                p.label("start")
+            p.op(4, "addi", "a0", "zero", 1500)
+            p.op(4, "addi", "a1", "zero", 3)
+            p.align(32)
+            p.label(f"loop{copy}")
+            p.op(2, "c.addi", "a1", -1)
+            p.op(2, "c.bnez", "a1", f"skip{copy}")
+            p.op(4, "addi", "a1", "zero", 3)
+            p.label(f"skip{copy}")
+            p.op(2, "c.addi", "a0", -1)
+            p.op(2, "c.bnez", "a0", f"loop{copy}")
+            p.op(4, "jal", "zero", "done")
+        exit_sequence(p)
+    return build
+
+
 CASES = [
     (bringup, "bringup", "counted loop, call, 4-byte return and a straddling instruction"),
     (hotloop, "hotloop", "one-window loop with a compressed backward branch"),
@@ -402,6 +458,12 @@ CASES = [
     (btbsets, "btbsets", "jumps in five windows 8 KB apart, five BTB entries per set with four threads"),
     (swapjump, "swapjump", "loop with a jump at offset 2, the BTB history for swapcond"),
     (swapcond, "swapcond", "swapjump with a never-taken branch in place of the jump"),
+    (period(10), "period10", "loop exit every 10 conditional branches"),
+    (period(50), "period50", "loop exit every 50 conditional branches"),
+    (period(250), "period250", "loop exit every 250 conditional branches"),
+    (alternate, "alternate", "one-window loop with an alternating branch"),
+    (twin(0), "twin0", "period-3 loop, first of two copies 16 KB apart"),
+    (twin(1), "twin1", "period-3 loop, second of two copies 16 KB apart"),
 ]
 
 

@@ -1,0 +1,7 @@
+// Counts that the bound checkers leave for the testbench's coverage minimums
+package hc_chk_pkg;
+
+  longint fold_checks;
+  longint fold_wrap_checks;
+
+endpackage
