@@ -13,8 +13,8 @@ Observation points
 ------------------
 
 The model must see the events that the ports do not show: each s0
-grant, each FTQ allocation, each table write and each write-buffer
-decision. The top level has these wires for the testbench (hierarchical
+grant, each FTQ allocation, each tagged read and override, each table
+write and each write-buffer decision. The top level has these wires for the testbench (hierarchical
 names under ``hc_bpu_top``). They are driven from the signals that
 really reach the arbiter output, the FTQ and the RAM wrappers.
 
@@ -42,26 +42,61 @@ Wire                        Width  Meaning
 ``mon_pkt_enqueue``         1      A training packet entered the write buffer
 ``mon_pkt_drop``            1      A training packet was dropped
 ``mon_sweep_busy``          1      The initialization sweep is running
+``mon_tage_rd_en``          1      The tagged tables are read in s1 this cycle
+``mon_tage_rd_row``         70     Row read, 10 bits per table
+``mon_tage_wr_en``          7      Tagged table write enables this cycle
+``mon_tage_wr_row``         70     Rows written
+``mon_tage_wr_data``        308    Write data, 44 bits per table
+``mon_tage_wr_mask``        308    Write mask
+``mon_tage_wr_age``         7      The table's write comes from the aging sweep
+``mon_age_busy``            1      An aging sweep is running
+``mon_override_valid``      1      An override acts in s3 this cycle
+``mon_override_tid``        2      Its thread
+``mon_usealt``              16     Use-alternate counters, 4 bits per thread
+``mon_grant_stall``         1      No grant this cycle because of the write wait
+                                   bound
+``mon_wait_blocked``        1      A write of the oldest packet or of the aging
+                                   sweep waits for a read of its row
 ``rst_sync_n``              1      Internal reset after the synchronizer
 ==========================  =====  ============================================
+
+Table ``i`` (1 to 7) of a per-table bus sits at bits ``(i-1)*W`` upward,
+with ``W`` the width of one table's field.
 
 Event order
 -----------
 
 In each cycle the testbench samples the ports and the observation points
-and calls the model in this order: control-register write (an APB write
-to ``CTRL`` whose access phase is this cycle), grant, FTQ allocation,
-fetch-target transfer, write-buffer decision, BTB and bimodal writes,
-resolve, flush, retire, end of cycle. This is the order in which the
+and calls the model in the order below, which is the order in which the
 specification defines their effects.
+
+#. Start of cycle. The four use-alternate counters on ``mon_usealt`` are
+   compared with the model's (``hcm_usealt``). These are the values that
+   the s2 stage reads in this cycle.
+#. Control-register writes, for an APB write to ``CTRL`` or
+   ``AGE_PERIOD`` whose access phase is this cycle (``hcm_ctrl_write``
+   with all four ``CTRL`` bits, ``hcm_age_period``). A write without the
+   low byte strobe passes the unchanged value.
+#. Tagged read of the block in s1 (``hcm_tage_read``), called in every
+   cycle with ``mon_tage_rd_en`` and the seven rows.
+#. Override of the block in s3 (``hcm_override``), only in cycles with
+   ``mon_override_valid``.
+#. Grant, FTQ allocation, fetch-target transfer and write-buffer decision.
+#. Table writes: BTB, bimodal, then tagged tables 1 to 7
+   (``hcm_tage_write``). The source is 2 while ``mon_sweep_busy`` is
+   high, 1 when the table's ``mon_tage_wr_age`` bit is set and 0 for a
+   buffered write.
+#. Resolve, flush, retire and end of cycle.
 
 Tests
 -----
 
 ``dv/run_tests.sh`` builds the testbench once with Verilator (the design,
 the bound checkers and the model) and runs every test below on a fixed
-seed, from random initial state and with assertions on. It prints one line
-per test and a final count, and it exits non-zero if any test failed. Logs
+seed, from random initial state and with assertions on. It runs as many
+tests at once as the machine has cores, or ``JOBS`` when that is set. It
+prints one line per test in list order and a final count, and it exits
+non-zero if any test failed. Logs
 are written to ``build/tb/logs``, or under ``$BUILD_DIR`` when that is set.
 A single test can be selected with a name pattern, for example
 ``dv/run_tests.sh four_thread``.
@@ -201,6 +236,195 @@ Programs under ``dv/tests/cases/tb`` are written by
        Each prints ``returns <p> executed=<n> mispredicted=<m> rate=<r>``
        and needs at least 200 returns
      - Return misprediction rate
+
+Every test runs with ``CTRL.TAGE_EN`` and ``CTRL.AGE_EN`` set, their
+reset values, unless it writes ``CTRL`` itself. A test that writes
+``CTRL`` passes all four bits to the model.
+
+Tagged tables
+~~~~~~~~~~~~~
+
+Each tagged table is shown providing on a loop whose exit needs its
+history length. In ``period<P>`` the inner branch falls through once
+every ``P`` conditional branches, so only a history of ``P`` branches
+sees the exit coming and the shortest table that can provide is the
+first one whose length is at least ``P``. The patterns are ``period4``,
+``period20``, ``period100`` and ``period500`` from the trace suite and
+``period10``, ``period50`` and ``period250`` from ``gen_cases.py``. Each
+runs on all four threads, so that four allocation chains climb the
+tables independently. Provider counts come from the model
+(``hcm_provider_count``, the retired conditional slots whose provider
+was each table, 0 for the bimodal base).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Requirement
+   * - ``provider_t1`` to ``_t7``
+     - ``period4``, ``10``, ``20``, ``50``, ``100``, ``250`` and ``500`` on four
+       threads, bit-exact. Table ``i`` must provide for at least 10 slots.
+       ``provider_t7`` (12,000 lines) must also check the T7 folds at least
+       1,000 times while their 640-bit window spans the buffer wrap
+     - Synthetic patterns, corner case of the 640-bit fold
+   * - ``tage_en``
+     - Four threads with ``TAGE_EN`` and ``AGE_EN`` each cleared and set at
+       random, ``AGE_PERIOD`` at 6, at least one sweep
+     - ``CTRL`` timing
+   * - ``override_cost``
+     - ``period4`` alone with fast retire, at least 200 overrides. For an
+       override in cycle ``x`` of a block granted in ``x-3`` the thread's
+       grants of ``x-1`` and ``x-2`` are killed, and the thread must be
+       granted again in ``x`` unless a flush or an empty grant cycle
+       intervenes. The histogram of the next grant is printed
+     - Target 1, override cost
+   * - ``write_wait``
+     - ``alternate`` alone: a loop inside one window whose inner branch
+       alternates, 4,000 branches with fast retire. The longest run of
+       ``mon_wait_blocked`` plus the cycle of the write must stay at or
+       below six cycles, and at least one empty grant cycle must occur.
+       ``DROPPED`` is printed
+     - Bounded write wait (R9, S9)
+   * - ``write_wait_aging``
+     - The same with ``AGE_PERIOD`` at 4, at least two complete sweeps. Each
+       sweep must write rows 0 to 1,023 of every table in order and end
+       within 1,024 cycles plus its buffer-write and blocked cycles
+     - Aging bound (R9)
+   * - ``age_meet``
+     - Four threads with ``AGE_PERIOD`` at 4. At least three allocations
+       and aging writes on one row within 16 cycles of each other
+     - Corner case, an aging sweep meeting an allocation
+   * - ``cross_thread_row``
+     - ``twin0`` on thread 0 and ``twin1`` on thread 1, two copies of a
+       one-window loop 16 KB apart. Address bit 14 flips index bit 9 as the
+       thread ID does, so both threads read the same tagged rows. At least 5
+       allocations into a row that the other thread read within 16 cycles
+     - Corner case, a tight loop and a cross-thread allocation on one row
+   * - ``oldest_flush``
+     - At least 20 flushes of a thread's oldest block presented in the
+       cycle of, or the cycle after, the enqueue of the packet of the block
+       before it
+     - Corner case, a flush of the oldest block while its table set is
+       being written
+   * - ``throughput_hotloop``
+     - Four threads on ``hotloop``, the ``throughput`` measurement on a
+       one-window loop. ``DROPPED`` is printed
+     - Target 1
+   * - ``repair_others``
+     - Four threads with fast retire. No flush processing cycle may pass
+       without a grant while another thread is running, except an empty
+       grant cycle
+     - Target 4
+   * - ``restart_retire``
+     - Five restart flushes presented with a retire of the same thread's
+       oldest block. The retire must be a protocol error in the model and
+       in the design
+     - S3
+   * - ``outside_cut``
+     - At least 20 flushes at an offset outside the kept range of a block
+       whose mispredict was already flushed (past the cut, or before the
+       start offset), each followed in the next cycle by that mispredict
+       again. Bit-exact against the model
+     - S4
+
+``flush_grant`` (a flush and a grant of one thread in one cycle) and
+``repair_latency`` (the next grant two cycles after every flush) run
+with the tagged tables as they are.
+
+Targets 2 and 3
+~~~~~~~~~~~~~~~
+
+Conditional MPKI is ``1000 * MISP_T / RETIRED_T`` from the APB
+counters. ``mpki_<trace>`` runs the first 20,000 lines of every trace of
+the suite alone on thread 0, with the default knobs. The script cuts
+the same lines out of the trace and runs ``hc_model_run``, the
+immediate-update reference, on them. ``mpki_four_a`` to ``_c`` run the
+three four-thread sets with 20,000 lines per thread and compare every
+thread with its ``mpki_<trace>`` run. ``mpki_suite`` adds the
+mispredictions and instructions of all ``mpki_<trace>`` runs and
+compares the suite's MPKI with the reference's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Fails when
+   * - ``mpki_<trace>``
+     - MPKI more than 5% above the reference
+   * - ``mpki_suite``
+     - Suite MPKI more than 5% above the reference
+   * - ``mpki_four_a``, ``_b``, ``_c``
+     - A thread's MPKI more than 20% above its single-thread run
+
+A ratio is judged only when the run it is compared with has at least 400
+mispredictions, so that 5% is at least 20 mispredictions. Over several
+seeds the misprediction count of one trace at 20,000 lines moved by less
+than 1% (quicksort, strsearch and crc32 on seeds 1 to 6), so a margin of
+20 mispredictions is outside that noise. Several traces have only a few
+mispredictions with the tagged tables (the ``period`` loops, ``sieve``,
+``pair``, ``matmul`` and ``crc32`` have fewer than 50 in the reference
+run). Their ratio is printed and marked as too few to judge, and they
+count in ``mpki_suite``.
+
+Bound checkers
+--------------
+
+The checkers in ``dv/checkers`` are bound into the design and run as
+concurrent assertions in every test. They see only the ports, the
+observation wires and the internal names that the design keeps for
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound into
+     - What it checks
+   * - ``hc_chk_fetch``
+     - ``hc_bpu_top``
+     - Fetch-target order and hold, FTQ credit, no grant during the sweep,
+       a flush processing cycle of the thread or an empty grant cycle
+       (``mon_grant_stall``). Every block granted three cycles earlier is
+       allocated unless a repair or an override killed it, and nothing else
+       is, so an override kills exactly its thread's blocks in s1 and s2.
+       An override always allocates its own block
+   * - ``hc_chk_ready``
+     - ``hc_bpu_top``
+     - ``bpu_ready`` and APB response rules around reset
+   * - ``hc_chk_tables``
+     - ``hc_bpu_top`` and ``hc_upd``
+     - No table write meets a read of its row (s0 for the BTB and bimodal,
+       s1 for the tagged tables), the sweep writes every row of every table
+       with its initial value, and an aging write has data 0 and a mask on
+       the useful column of both entries, the high column first and then
+       the low one in turn
+   * - ``hc_chk_train``
+     - ``hc_ftq``
+     - Lowest free entry at allocation, protocol errors, and that each entry
+       trains once, in order, and never after a discard
+   * - ``hc_chk_folds``
+     - ``hc_ghr``
+     - Every fold register of every thread equals a fold computed in the
+       checker from the thread's history buffer and head, in every cycle
+       from the thread's first restart, except the cycle after a repair of
+       that thread
+   * - ``hc_chk_provider``
+     - ``hc_tage``
+     - A table that hits in s2 holds an entry with the block's thread ID
+   * - ``hc_chk_ghr``, ``hc_chk_ras``, ``hc_chk_arb``, ``hc_chk_wbuf``,
+       ``hc_chk_ftq_rings``
+     - their units
+     - The concurrent versions of the formal properties (section Formal
+       proofs), with the override restore in ``hc_chk_ghr`` and
+       ``hc_chk_ras`` and the empty grant cycle in ``hc_chk_arb``
+
+The fold checker builds the thread's newest 640 bits from the buffer at
+``head`` and adds them up in chunks of the fold width, so it costs a few
+hundred word operations per thread and cycle instead of one per history
+bit. It counts the cycles in which it checked the T7 folds while their
+window spanned the buffer wrap (``0 < head < 640``), and ``provider_t7``
+requires a minimum.
 
 Coverage
 --------

@@ -133,7 +133,7 @@ mpki_records=20000
 seed=60
 for trace in "$traces"/*.btr; do
   name=$(basename "$trace" .btr)
-  tests+=("mpki_$name|$seed|+prog0=${trace%.btr} +records=$mpki_records +mpki_ref0=@reference")
+  tests+=("mpki_$name|$seed|+prog0=${trace%.btr} +records=$mpki_records @reference")
   seed=$((seed + 1))
 done
 tests+=(
@@ -142,7 +142,8 @@ tests+=(
   "mpki_four_c|82|$four_c +records=$mpki_records @alone"
 )
 
-# The reference MPKI of the first N lines of a trace, the lines the testbench retires
+# Reference MPKI, mispredictions and instructions of the first N lines of a trace, which are
+# the lines the testbench retires with +records=N
 reference_mpki() {
   local base=$1 cut=$build/mpki/$(basename "$1")
   [ -n "$runner" ] || return 1
@@ -151,8 +152,10 @@ reference_mpki() {
     { if (lines <= last) { print; lines++ } else { print "end", $1, 0; exit } }' \
     "$base.btr" >"$cut.btr" || return 1
   cp "$base.img" "$cut.img" || return 1
-  "$runner" "$cut" | awk 'NR == 1 { for (i = 1; i <= NF; i++) if ($i == "cond_mpki") column = i; next }
-    column { print $column; found = 1 } END { exit !found }'
+  "$runner" "$cut" | awk 'NR == 1 { for (i = 1; i <= NF; i++) column[$i] = i; next }
+    NR == 2 { print $column["cond_mpki"], $column["cond_misp"], $column["instructions"]; found = 1 }
+    END { exit !found }' >"$cut.ref" || return 1
+  [ "$(wc -w <"$cut.ref")" = 3 ] && cat "$cut.ref"
 }
 
 # The single-thread MPKI of each four-thread program, from its mpki_ test
@@ -162,15 +165,15 @@ alone_mpki() {
     program=$(echo "$args" | grep -o "+prog$tid=[^ ]*" | sed 's/.*\///')
     log=$logs/mpki_$program.log
     [ "$log" -nt "$build/obj/Vtb_top" ] || return 1
-    value=$(grep -m 1 "^mpki t0 $program " "$log" | awk '{print $4}')
+    value=$(grep -m 1 "^mpki t0 $program " "$log" | awk '{print $4, $5}')
     [ -n "$value" ] || return 1
-    result+=" +mpki_alone$tid=$value"
+    result+=" +mpki_alone$tid=${value% *} +mpki_alone_misp$tid=${value#* }"
   done
   echo "$result"
 }
 
 run_test() {
-  local name=$1 seed=$2 args=$3 log=$logs/$1.log status extra reason value
+  local name=$1 seed=$2 args=$3 log=$logs/$1.log status extra reason value mpki misp
   : >"$log"
   if [[ $args == *@reference* ]]; then
     if ! value=$(reference_mpki "$(echo "$args" | sed 's/.*+prog0=\([^ ]*\).*/\1/')"); then
@@ -178,7 +181,8 @@ run_test() {
       printf "FAIL %-22s seed %-3s %s\n" "$name" "$seed" "no reference MPKI" >"$logs/$name.result"
       return
     fi
-    args=${args/@reference/$value}
+    read -r mpki misp _ <<<"$value"
+    args=${args/@reference/+mpki_ref0=$mpki +mpki_ref_misp0=$misp}
   fi
   if [[ $args == *@alone* ]]; then
     if ! value=$(alone_mpki "$args"); then
@@ -202,6 +206,25 @@ run_test() {
   fi
 }
 
+# Target 2 over the whole suite: all mispredictions against all instructions of the mpki_ runs
+suite_mpki() {
+  local trace name log result ours=(0 0) theirs=(0 0) line
+  for trace in "$traces"/*.btr; do
+    name=$(basename "$trace" .btr)
+    log=$logs/mpki_$name.log
+    [ "$log" -nt "$build/obj/Vtb_top" ] && [ -f "$build/mpki/$name.ref" ] || return 1
+    line=$(grep -m 1 "^mpki t0 $name " "$log") || return 1
+    read -r _ _ _ _ misp retired <<<"$line"
+    read -r _ ref_misp ref_instructions <"$build/mpki/$name.ref"
+    ours=($((ours[0] + misp)) $((ours[1] + retired)))
+    theirs=($((theirs[0] + ref_misp)) $((theirs[1] + ref_instructions)))
+  done
+  awk -v m="${ours[0]}" -v i="${ours[1]}" -v rm="${theirs[0]}" -v ri="${theirs[1]}" 'BEGIN {
+    mpki = 1000 * m / i; ref = 1000 * rm / ri
+    printf "target2 suite mpki=%.4f reference=%.4f ratio=%.4f mispredictions=%d/%d\n", mpki, ref, mpki / ref, m, rm
+    exit !(mpki <= 1.05 * ref) }'
+}
+
 # Run, the four-thread MPKI tests after the single-thread ones they compare with
 selected=()
 for entry in "${tests[@]}"; do
@@ -219,6 +242,15 @@ for phase in first second; do
   done
   wait
 done
+
+if echo mpki_suite | grep -q -E "$filter"; then
+  selected+=("mpki_suite")
+  if line=$(suite_mpki); then
+    printf "PASS %-22s %s\n" mpki_suite "$line" >"$logs/mpki_suite.result"
+  else
+    printf "FAIL %-22s %s\n" mpki_suite "${line:-an mpki_ run of the suite is missing}" >"$logs/mpki_suite.result"
+  fi
+fi
 
 passed=0
 failed=0

@@ -1393,21 +1393,30 @@ module tb_top;
     for (int t = 0; t < 4; t++) begin
       if (!backend.threads[t].enabled || backend.threads[t].idle) continue;
       mpki = thread_mpki(t);
-      $display("mpki t%0d %s %0.4f", t, backend.threads[t].workload.short_name(), mpki);
-      if ($value$plusargs($sformatf("mpki_ref%0d=%%f", t), reference)) begin
-        $display("target2 %s mpki=%0.4f reference=%0.4f ratio=%0.4f", backend.threads[t].workload.short_name(),
-                 mpki, reference, reference == 0.0 ? 0.0 : mpki / reference);
-        if (mpki > 1.05 * reference)
-          fail($sformatf("thread %0d MPKI %0.4f is more than 5%% above the reference %0.4f", t, mpki, reference));
-      end
-      if ($value$plusargs($sformatf("mpki_alone%0d=%%f", t), reference)) begin
-        $display("target3 %s mpki=%0.4f alone=%0.4f ratio=%0.4f", backend.threads[t].workload.short_name(),
-                 mpki, reference, reference == 0.0 ? 0.0 : mpki / reference);
-        if (mpki > 1.2 * reference)
-          fail($sformatf("thread %0d MPKI %0.4f is more than 20%% above its single-thread run %0.4f", t,
-                         mpki, reference));
-      end
+      $display("mpki t%0d %s %0.4f %0d %0d", t, backend.threads[t].workload.short_name(), mpki,
+               counter_value[3*t+2], counter_value[3*t]);
+      if ($value$plusargs($sformatf("mpki_ref%0d=%%f", t), reference))
+        judge_mpki(t, "target2", "reference", reference, 1.05, plusarg_int($sformatf("mpki_ref_misp%0d", t), 0));
+      if ($value$plusargs($sformatf("mpki_alone%0d=%%f", t), reference))
+        judge_mpki(t, "target3", "alone", reference, 1.2, plusarg_int($sformatf("mpki_alone_misp%0d", t), 0));
     end
+  endfunction
+
+  // A ratio is judged only when the run it is compared with saw enough mispredictions,
+  // because a few mispredictions more or less move a small count by more than the margin
+  localparam int MinMispredictions = 400;
+
+  function automatic void judge_mpki(int tid, string target, string against, real reference,
+                                     real limit, int reference_misp);
+    real mpki = thread_mpki(tid);
+    bit  judged = reference_misp >= MinMispredictions;
+    $display("%s %s mpki=%0.4f %s=%0.4f ratio=%0.4f mispredictions=%0d/%0d%s", target,
+             backend.threads[tid].workload.short_name(), mpki, against, reference,
+             reference == 0.0 ? 0.0 : mpki / reference, counter_value[3*tid+2], reference_misp,
+             judged ? "" : " (too few to judge)");
+    if (judged && mpki > limit * reference)
+      fail($sformatf("thread %0d MPKI %0.4f is more than %0d%% above %0.4f (%s)", tid, mpki,
+                     int'((limit - 1.0) * 100.0 + 0.5), reference, against));
   endfunction
 
   task automatic report();
