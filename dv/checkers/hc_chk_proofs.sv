@@ -318,11 +318,17 @@ module hc_chk_wbuf (
     input logic [12:0] enq_bim_idx,
     input logic [ 3:0] enq_bim_entry,
     input logic [ 1:0] enq_bim_changed,
+    input logic [  6:0] enq_tage_valid,
+    input logic [ 76:0] enq_tage_idx,
+    input logic [153:0] enq_tage_entry,
+    input logic [153:0] enq_tage_mask,
 
     input logic       btb_rd_en_s0,
     input logic [9:0] btb_rd_row_s0,
     input logic       bim_rd_en_s0,
     input logic [8:0] bim_rd_row_s0,
+    input logic        tage_rd_en_s1,
+    input logic [69:0] tage_rd_row_s1,
 
     input logic [ 2:0] count,
     input logic [ 3:0] btb_wr_en,
@@ -332,7 +338,11 @@ module hc_chk_wbuf (
     input logic        bim_wr_en,
     input logic [ 8:0] bim_wr_row,
     input logic [63:0] bim_wr_data,
-    input logic [63:0] bim_wr_mask
+    input logic [63:0] bim_wr_mask,
+    input logic [  6:0] tage_wr_en,
+    input logic [ 69:0] tage_wr_row,
+    input logic [307:0] tage_wr_data,
+    input logic [307:0] tage_wr_mask
 );
 
   // Reference queue
@@ -348,9 +358,14 @@ module hc_chk_wbuf (
   logic [12:0] bim_idx[4];
   logic [3:0] bim_entry[4];
   logic [1:0] bim_changed[4];
+  logic [6:0] tage_pending[4];
+  logic [76:0] tage_idx[4];
+  logic [153:0] tage_entry[4];
+  logic [153:0] tage_mask[4];
 
   wire btb_write = btb_wr_en != 4'd0;
-  wire leave = held != 3'd0 && (!btb_pending[head] || btb_write) && (!bim_pending[head] || bim_wr_en);
+  wire leave = held != 3'd0 && (!btb_pending[head] || btb_write) && (!bim_pending[head] || bim_wr_en) &&
+               (tage_pending[head] & ~tage_wr_en) == 7'd0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -362,6 +377,7 @@ module hc_chk_wbuf (
     end else begin
       if (btb_write) btb_pending[head] <= 1'b0;
       if (bim_wr_en) bim_pending[head] <= 1'b0;
+      tage_pending[head] <= tage_pending[head] & ~tage_wr_en;
       if (leave) head <= head + 2'd1;
       if (enq_valid) begin
         btb_pending[tail] <= enq_btb_valid;
@@ -373,6 +389,10 @@ module hc_chk_wbuf (
         bim_idx[tail] <= enq_bim_idx;
         bim_entry[tail] <= enq_bim_entry;
         bim_changed[tail] <= enq_bim_changed;
+        tage_pending[tail] <= enq_tage_valid;
+        tage_idx[tail] <= enq_tage_idx;
+        tage_entry[tail] <= enq_tage_entry;
+        tage_mask[tail] <= enq_tage_mask;
         tail <= tail + 2'd1;
       end
       held <= held + 3'(enq_valid) - 3'(leave);
@@ -384,7 +404,7 @@ module hc_chk_wbuf (
   wire [63:0] head_bim_mask = 64'({{2{bim_changed[head][1]}}, {2{bim_changed[head][0]}}}) << (4 * head_slot);
   wire btb_free = !(btb_rd_en_s0 && btb_rd_row_s0 == btb_row[head]);
   wire bim_free = !(bim_rd_en_s0 && bim_rd_row_s0 == bim_idx[head][12:4]);
-  wire quiet = issue_enable && !btb_rd_en_s0 && !bim_rd_en_s0 && !enq_valid;
+  wire quiet = issue_enable && !btb_rd_en_s0 && !bim_rd_en_s0 && !tage_rd_en_s1 && !enq_valid;
 
   wbuf_count_limit :
   assert property (@(posedge clk) disable iff (!rst_n) count <= 3'd4 && count == held)
@@ -418,6 +438,37 @@ module hc_chk_wbuf (
     held != 3'd0 && issue_enable |-> (!btb_pending[head] || !btb_free || btb_write) &&
                                      (!bim_pending[head] || !bim_free || bim_wr_en))
   else $error("%m: oldest packet held back without a row conflict");
+
+  // Tagged writes: row idx[10:1], entry in the half that idx[0] selects
+  genvar i;
+  generate
+    for (i = 0; i < 7; i = i + 1) begin : g_table
+      wire [10:0] idx = tage_idx[head][11*i+:11];
+      wire [43:0] expected_mask = 44'(tage_mask[head][22*i+:22]) << (22 * idx[0]);
+      wire [43:0] expected_data = 44'(tage_entry[head][22*i+:22]) << (22 * idx[0]);
+      wire [ 9:0] write_row = tage_wr_row[10*i+:10];
+      wire [43:0] write_mask = tage_wr_mask[44*i+:44];
+      wire [43:0] write_data = tage_wr_data[44*i+:44];
+      wire        row_read = tage_rd_en_s1 && tage_rd_row_s1[10*i+:10] == idx[10:1];
+
+      wbuf_tage_from_oldest :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        tage_wr_en[i] |-> held != 3'd0 && tage_pending[head][i] && write_row == idx[10:1] &&
+                          write_mask == expected_mask &&
+                          (write_data & write_mask) == (expected_data & expected_mask))
+      else $error("%m: T%0d write is not the pending write of the oldest packet", i + 1);
+
+      wbuf_tage_no_read_conflict :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !(tage_wr_en[i] && tage_rd_en_s1 && tage_rd_row_s1[10*i+:10] == write_row))
+      else $error("%m: T%0d buffered write meets an s1 read of row %0d", i + 1, write_row);
+
+      wbuf_tage_issue_when_free :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        held != 3'd0 && issue_enable && tage_pending[head][i] |-> row_read || tage_wr_en[i])
+      else $error("%m: T%0d write of the oldest packet held back without a row conflict", i + 1);
+    end
+  endgenerate
 
   wbuf_drains :
   assert property (@(posedge clk) disable iff (!rst_n)

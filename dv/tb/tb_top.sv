@@ -800,6 +800,12 @@ module tb_top;
                mon_alloc_tid, mon_alloc_handle, ft_valid, ft_ready, ft_tid, ft_handle, ft_start_pc,
                mon_btb_wr_en, mon_btb_wr_row, mon_bim_wr_en, mon_bim_wr_row, mon_sweep_busy,
                mon_pkt_enqueue, mon_pkt_drop, rs_valid, fl_valid, rt_valid);
+    if (verbose && (mon_tage_rd_en || mon_tage_wr_en != 0 || mon_override_valid || mon_wait_blocked ||
+                    mon_grant_stall))
+      $display("cycle %0d: tage_rd %0d/%h tage_wr %b/%h age %b busy %0d ovr %0d/t%0d stall %0d blocked %0d usealt %h",
+               cycle, mon_tage_rd_en, mon_tage_rd_row, mon_tage_wr_en, mon_tage_wr_row, mon_tage_wr_age,
+               mon_age_busy, mon_override_valid, mon_override_tid, mon_grant_stall, mon_wait_blocked,
+               mon_usealt);
 
     if (apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr) begin
       if (apb_paddr == 12'h004) begin
