@@ -29,6 +29,15 @@ module hc_chk_ghr (
     input logic [ 5:0] repair_slot_type,
     input logic [ 1:0] repair_slot_taken,
 
+    input logic        ovr_valid_s3,
+    input logic [ 1:0] ovr_tid_s3,
+    input logic [ 9:0] ovr_head_s3,
+    input logic [15:0] ovr_path_s3,
+    input logic [ 1:0] ovr_push_count_s3,
+    input logic [ 1:0] ovr_push_bits_s3,
+    input logic        ovr_path_shift_s3,
+    input logic [ 1:0] ovr_path_bits_s3,
+
     input logic [3:0][   9:0] head,
     input logic [3:0][  15:0] path,
     input logic [3:0][1023:0] history
@@ -67,6 +76,7 @@ module hc_chk_ghr (
     for (t = 0; t < 4; t = t + 1) begin : g_thread
       wire repair_hit = repair_valid && repair_tid == t;
       wire restart = repair_hit && repair_kind == HC_FLUSH_RESTART;
+      wire override_hit = ovr_valid_s3 && ovr_tid_s3 == t;
       wire push_hit = valid_s1 && tid_s1 == t;
 
       logic [1023:0] history_next;
@@ -87,6 +97,12 @@ module hc_chk_ghr (
           end
           head_next = repair_head + 10'(repair_pushes);
           path_next = repair_path_next;
+        end else if (override_hit) begin
+          for (int k = 0; k < 2; k++) begin
+            if (k < ovr_push_count_s3) history_next[10'(ovr_head_s3+k)] = ovr_push_bits_s3[k];
+          end
+          head_next = ovr_head_s3 + 10'(ovr_push_count_s3);
+          path_next = ovr_path_shift_s3 ? {ovr_path_s3[13:0], ovr_path_bits_s3} : ovr_path_s3;
         end else if (push_hit) begin
           for (int k = 0; k < 2; k++) begin
             if (k < push_count_s1) history_next[10'(head[t]+k)] = push_bits_s1[k];
@@ -160,6 +176,16 @@ module hc_chk_ras (
     input logic [ 3:0] repair_ras_ptr,
     input logic [47:1] repair_ras_top,
 
+    input logic        ovr_valid_s3,
+    input logic [ 1:0] ovr_tid_s3,
+    input logic [47:5] ovr_pc_s3,
+    input logic [ 3:0] ovr_end_offset_s3,
+    input logic [ 5:0] ovr_slot_type_s3,
+    input logic [ 1:0] ovr_slot_rvc_s3,
+    input logic [ 1:0] ovr_slot_taken_s3,
+    input logic [ 3:0] ovr_ras_ptr_s3,
+    input logic [47:1] ovr_ras_top_s3,
+
     input logic [ 3:0][ 3:0] ptr,
     input logic [ 3:0][46:0] top,
     input logic [46:0]       stack[64]
@@ -181,11 +207,21 @@ module hc_chk_ras (
   wire repair_pop = repair_branch && repair_type == HC_TYPE_RET;
   wire [47:0] repair_return = {repair_start_pc, repair_offset, 1'b0} + (repair_rvc ? 48'd2 : 48'd4);
 
+  // An override restores the checkpoint and then applies the final block as in s1
+  wire ovr_slot = !ovr_slot_taken_s3[0];
+  wire [2:0] ovr_type = ovr_slot_type_s3[3*ovr_slot+:3];
+  wire ovr_taken = |ovr_slot_taken_s3;
+  wire ovr_push = ovr_taken && (ovr_type == HC_TYPE_CALL || ovr_type == HC_TYPE_INDCALL);
+  wire ovr_pop = ovr_taken && ovr_type == HC_TYPE_RET;
+  wire [47:0] ovr_return = {ovr_pc_s3, ovr_end_offset_s3, 1'b0} +
+      (ovr_slot_rvc_s3[ovr_slot] ? 48'd2 : 48'd4);
+
   genvar t;
   generate
     for (t = 0; t < 4; t = t + 1) begin : g_thread
       wire               repair_hit = repair_valid && repair_tid == t;
-      wire               s1_hit = valid_s1 && tid_s1 == t && !repair_hit;
+      wire               override_hit = ovr_valid_s3 && ovr_tid_s3 == t && !repair_hit;
+      wire               s1_hit = valid_s1 && tid_s1 == t && !repair_hit && !override_hit;
 
       logic [ 3:0]       ptr_next;
       logic [15:0][46:0] stack_now;
@@ -206,6 +242,15 @@ module hc_chk_ras (
             stack_next[ptr_next] = repair_return[47:1];
           end else if (repair_pop) begin
             ptr_next = repair_ras_ptr - 4'd1;
+          end
+        end else if (override_hit) begin
+          stack_next[ovr_ras_ptr_s3] = ovr_ras_top_s3;
+          ptr_next = ovr_ras_ptr_s3;
+          if (ovr_push) begin
+            ptr_next = ovr_ras_ptr_s3 + 4'd1;
+            stack_next[ptr_next] = ovr_return[47:1];
+          end else if (ovr_pop) begin
+            ptr_next = ovr_ras_ptr_s3 - 4'd1;
           end
         end else if (s1_hit && s1_push) begin
           ptr_next = ptr[t] + 4'd1;
@@ -230,7 +275,7 @@ module hc_chk_ras (
           repaired <= 1'b0;
         end else begin
           armed    <= 1'b1;
-          repaired <= repair_hit;
+          repaired <= repair_hit || override_hit;
         end
       end
 
@@ -273,11 +318,17 @@ module hc_chk_wbuf (
     input logic [12:0] enq_bim_idx,
     input logic [ 3:0] enq_bim_entry,
     input logic [ 1:0] enq_bim_changed,
+    input logic [  6:0] enq_tage_valid,
+    input logic [ 76:0] enq_tage_idx,
+    input logic [153:0] enq_tage_entry,
+    input logic [153:0] enq_tage_mask,
 
     input logic       btb_rd_en_s0,
     input logic [9:0] btb_rd_row_s0,
     input logic       bim_rd_en_s0,
     input logic [8:0] bim_rd_row_s0,
+    input logic        tage_rd_en_s1,
+    input logic [69:0] tage_rd_row_s1,
 
     input logic [ 2:0] count,
     input logic [ 3:0] btb_wr_en,
@@ -287,7 +338,11 @@ module hc_chk_wbuf (
     input logic        bim_wr_en,
     input logic [ 8:0] bim_wr_row,
     input logic [63:0] bim_wr_data,
-    input logic [63:0] bim_wr_mask
+    input logic [63:0] bim_wr_mask,
+    input logic [  6:0] tage_wr_en,
+    input logic [ 69:0] tage_wr_row,
+    input logic [307:0] tage_wr_data,
+    input logic [307:0] tage_wr_mask
 );
 
   // Reference queue
@@ -303,9 +358,14 @@ module hc_chk_wbuf (
   logic [12:0] bim_idx[4];
   logic [3:0] bim_entry[4];
   logic [1:0] bim_changed[4];
+  logic [6:0] tage_pending[4];
+  logic [76:0] tage_idx[4];
+  logic [153:0] tage_entry[4];
+  logic [153:0] tage_mask[4];
 
   wire btb_write = btb_wr_en != 4'd0;
-  wire leave = held != 3'd0 && (!btb_pending[head] || btb_write) && (!bim_pending[head] || bim_wr_en);
+  wire leave = held != 3'd0 && (!btb_pending[head] || btb_write) && (!bim_pending[head] || bim_wr_en) &&
+               (tage_pending[head] & ~tage_wr_en) == 7'd0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -317,6 +377,7 @@ module hc_chk_wbuf (
     end else begin
       if (btb_write) btb_pending[head] <= 1'b0;
       if (bim_wr_en) bim_pending[head] <= 1'b0;
+      tage_pending[head] <= tage_pending[head] & ~tage_wr_en;
       if (leave) head <= head + 2'd1;
       if (enq_valid) begin
         btb_pending[tail] <= enq_btb_valid;
@@ -328,6 +389,10 @@ module hc_chk_wbuf (
         bim_idx[tail] <= enq_bim_idx;
         bim_entry[tail] <= enq_bim_entry;
         bim_changed[tail] <= enq_bim_changed;
+        tage_pending[tail] <= enq_tage_valid;
+        tage_idx[tail] <= enq_tage_idx;
+        tage_entry[tail] <= enq_tage_entry;
+        tage_mask[tail] <= enq_tage_mask;
         tail <= tail + 2'd1;
       end
       held <= held + 3'(enq_valid) - 3'(leave);
@@ -339,7 +404,7 @@ module hc_chk_wbuf (
   wire [63:0] head_bim_mask = 64'({{2{bim_changed[head][1]}}, {2{bim_changed[head][0]}}}) << (4 * head_slot);
   wire btb_free = !(btb_rd_en_s0 && btb_rd_row_s0 == btb_row[head]);
   wire bim_free = !(bim_rd_en_s0 && bim_rd_row_s0 == bim_idx[head][12:4]);
-  wire quiet = issue_enable && !btb_rd_en_s0 && !bim_rd_en_s0 && !enq_valid;
+  wire quiet = issue_enable && !btb_rd_en_s0 && !bim_rd_en_s0 && !tage_rd_en_s1 && !enq_valid;
 
   wbuf_count_limit :
   assert property (@(posedge clk) disable iff (!rst_n) count <= 3'd4 && count == held)
@@ -374,6 +439,37 @@ module hc_chk_wbuf (
                                      (!bim_pending[head] || !bim_free || bim_wr_en))
   else $error("%m: oldest packet held back without a row conflict");
 
+  // Tagged writes: row idx[10:1], entry in the half that idx[0] selects
+  genvar i;
+  generate
+    for (i = 0; i < 7; i = i + 1) begin : g_table
+      wire [10:0] idx = tage_idx[head][11*i+:11];
+      wire [43:0] expected_mask = 44'(tage_mask[head][22*i+:22]) << (22 * idx[0]);
+      wire [43:0] expected_data = 44'(tage_entry[head][22*i+:22]) << (22 * idx[0]);
+      wire [ 9:0] write_row = tage_wr_row[10*i+:10];
+      wire [43:0] write_mask = tage_wr_mask[44*i+:44];
+      wire [43:0] write_data = tage_wr_data[44*i+:44];
+      wire        row_read = tage_rd_en_s1 && tage_rd_row_s1[10*i+:10] == idx[10:1];
+
+      wbuf_tage_from_oldest :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        tage_wr_en[i] |-> held != 3'd0 && tage_pending[head][i] && write_row == idx[10:1] &&
+                          write_mask == expected_mask &&
+                          (write_data & write_mask) == (expected_data & expected_mask))
+      else $error("%m: T%0d write is not the pending write of the oldest packet", i + 1);
+
+      wbuf_tage_no_read_conflict :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !(tage_wr_en[i] && tage_rd_en_s1 && tage_rd_row_s1[10*i+:10] == write_row))
+      else $error("%m: T%0d buffered write meets an s1 read of row %0d", i + 1, write_row);
+
+      wbuf_tage_issue_when_free :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        held != 3'd0 && issue_enable && tage_pending[head][i] |-> row_read || tage_wr_en[i])
+      else $error("%m: T%0d write of the oldest packet held back without a row conflict", i + 1);
+    end
+  endgenerate
+
   wbuf_drains :
   assert property (@(posedge clk) disable iff (!rst_n)
     quiet ##1 quiet ##1 quiet ##1 quiet |=> count == 3'd0)
@@ -397,6 +493,7 @@ module hc_chk_arb (
     input logic        repair_valid,
     input logic [ 1:0] repair_tid,
     input logic [ 1:0] repair_kind,
+    input logic        grant_stall,
 
     input logic       grant_valid_s0,
     input logic [1:0] grant_tid_s0
@@ -429,7 +526,7 @@ module hc_chk_arb (
       for (int u = 0; u < 4; u++) begin
         if (u != t) total = total + 10'(reserved[u]);
       end
-      eligible[t] = active[t] && !sweep_busy && !(repair_valid && repair_tid == t) &&
+      eligible[t] = active[t] && !sweep_busy && !grant_stall && !(repair_valid && repair_tid == t) &&
                     usage[t] < 8'd32 && total <= 10'd64;
     end
   end
@@ -597,6 +694,14 @@ bind hc_ghr hc_chk_ghr u_chk_ghr (
     .repair_slot_offset(repair_slot_offset),
     .repair_slot_type(repair_slot_type),
     .repair_slot_taken(repair_slot_taken),
+    .ovr_valid_s3(ovr_valid_s3),
+    .ovr_tid_s3(ovr_tid_s3),
+    .ovr_head_s3(ovr_head_s3),
+    .ovr_path_s3(ovr_path_s3),
+    .ovr_push_count_s3(ovr_push_count_s3),
+    .ovr_push_bits_s3(ovr_push_bits_s3),
+    .ovr_path_shift_s3(ovr_path_shift_s3),
+    .ovr_path_bits_s3(ovr_path_bits_s3),
     .head({g_thread[3].head_reg, g_thread[2].head_reg, g_thread[1].head_reg, g_thread[0].head_reg}),
     .path({g_thread[3].path_reg, g_thread[2].path_reg, g_thread[1].path_reg, g_thread[0].path_reg}),
     .history({g_thread[3].history, g_thread[2].history, g_thread[1].history, g_thread[0].history})
@@ -622,6 +727,15 @@ bind hc_ras hc_chk_ras u_chk_ras (
     .repair_start_pc(repair_start_pc),
     .repair_ras_ptr(repair_ras_ptr),
     .repair_ras_top(repair_ras_top),
+    .ovr_valid_s3(ovr_valid_s3),
+    .ovr_tid_s3(ovr_tid_s3),
+    .ovr_pc_s3(ovr_pc_s3),
+    .ovr_end_offset_s3(ovr_end_offset_s3),
+    .ovr_slot_type_s3(ovr_slot_type_s3),
+    .ovr_slot_rvc_s3(ovr_slot_rvc_s3),
+    .ovr_slot_taken_s3(ovr_slot_taken_s3),
+    .ovr_ras_ptr_s3(ovr_ras_ptr_s3),
+    .ovr_ras_top_s3(ovr_ras_top_s3),
     .ptr({g_thread[3].ptr_reg, g_thread[2].ptr_reg, g_thread[1].ptr_reg, g_thread[0].ptr_reg}),
     .top({g_thread[3].top_reg, g_thread[2].top_reg, g_thread[1].top_reg, g_thread[0].top_reg}),
     .stack(entry_value)
