@@ -162,6 +162,8 @@ module hc_upd_tage (
   );
 
   // Writes and masks
+  // An allocation that rebuilds the base entry bit for bit writes nothing,
+  // like any other table whose base entry did not change.
   generate
     for (index = 0; index < TABLES; index = index + 1) begin : g_write
       wire [ENTRY_W-1:0] base = base_entries[index*ENTRY_W+:ENTRY_W];

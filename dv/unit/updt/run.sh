@@ -19,7 +19,10 @@ fi
 
 # The RTL is linted with -Wall by make lint. The testbench packs fields with
 # implicit integer widths, so lint and style warnings are off for this build.
+# The C++ is built without optimization because its compile takes minutes at
+# -Os while every run takes under a second.
 if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
     -I"$root/rtl/include" --top-module tb_hc_upd_tage -Mdir "$build/obj" -o tb_hc_upd_tage \
     "$root/rtl/core/hc_upd_tage_slot.v" "$root/rtl/core/hc_upd_tage.v" \
     "$root/dv/unit/updt/tb_hc_upd_tage.sv" > "$build/build.log" 2>&1; then

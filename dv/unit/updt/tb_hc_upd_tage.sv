@@ -187,20 +187,20 @@ module tb_hc_upd_tage;
   endfunction
 
   function automatic result_t reference(stim_t s);
-    result_t   r;
-    bit        tage_en = s.snap[HC_SN_TAGE_EN_BIT];
-    int        provider = snap_provider(s);
-    bit [21:0] base    [1:7];
-    bit [21:0] entry   [1:7];
-    bit        alloc   [1:7];
-    int        usealt = s.usealt[4*s.tid+:4];
+    result_t        r;
+    bit             tage_en = s.snap[HC_SN_TAGE_EN_BIT];
+    int             provider = snap_provider(s);
+    bit      [21:0] base                                [1:7];
+    bit      [21:0] entry                               [1:7];
+    bit             alloc                               [1:7];
+    int             usealt = s.usealt[4*s.tid+:4];
 
     r = '{default: 0};
     r.idx = s.snap[HC_SN_TIDX_LSB+:77];
     r.bim_step = !tage_en || provider == 0;
 
     for (int t = 1; t <= 7; t++) begin
-      base[t] = s.recent_hit[t-1] ? s.recent[22*(t-1)+:22] : snap_entry(s, t);
+      base[t]  = s.recent_hit[t-1] ? s.recent[22*(t-1)+:22] : snap_entry(s, t);
       entry[t] = base[t];
       alloc[t] = 0;
     end
@@ -216,8 +216,9 @@ module tb_hc_upd_tage;
       if (!tage_en || !slot_trains(s, b)) continue;
 
       // Provider, only while its entry still holds the block's tag and thread
-      if (provider != 0 && entry[provider][19:8] == snap_tag(s, provider)
-          && entry[provider][21:20] == s.tid) begin
+      if (provider != 0 && entry[provider][19:8] == snap_tag(
+              s, provider
+          ) && entry[provider][21:20] == s.tid) begin
         int ctr = entry_ctr(entry[provider], phys);
         ctr = taken ? (ctr == 7 ? 7 : ctr + 1) : (ctr == 0 ? 0 : ctr - 1);
         if (phys) entry[provider][5:3] = ctr;
@@ -245,8 +246,8 @@ module tb_hc_upd_tage;
         end else begin
           int pick = (found.size() >= 2 && s.lfsr[2]) ? found[1] : found[0];
           bit [2:0] fresh = taken ? 3'd4 : 3'd3;
-          entry[pick] = make_entry(s.tid, snap_tag(s, pick), 2'd0, phys ? fresh : 3'd3,
-                                   phys ? 3'd3 : fresh);
+          entry[pick] =
+              make_entry(s.tid, snap_tag(s, pick), 2'd0, phys ? fresh : 3'd3, phys ? 3'd3 : fresh);
           alloc[pick] = 1;
           r.allocating[b] = 1;
         end
@@ -301,26 +302,27 @@ module tb_hc_upd_tage;
     apply(s);
     vectors++;
     expect_true(tage_idx_u2 == r.idx, "index");
-    expect_true(bim_step_en_u2 == r.bim_step,
-                $sformatf("bim_step_en %0b, expected %0b", bim_step_en_u2, r.bim_step));
-    expect_true(alloc_attempt_u2 == r.attempt,
-                $sformatf("alloc_attempt %0b, expected %0b", alloc_attempt_u2, r.attempt));
-    expect_true(usealt_wr_u2 == r.usealt_wr,
-                $sformatf("usealt_wr %0b, expected %0b", usealt_wr_u2, r.usealt_wr));
+    expect_true(bim_step_en_u2 == r.bim_step, $sformatf(
+                "bim_step_en %0b, expected %0b", bim_step_en_u2, r.bim_step));
+    expect_true(alloc_attempt_u2 == r.attempt, $sformatf(
+                "alloc_attempt %0b, expected %0b", alloc_attempt_u2, r.attempt));
+    expect_true(usealt_wr_u2 == r.usealt_wr, $sformatf(
+                "usealt_wr %0b, expected %0b", usealt_wr_u2, r.usealt_wr));
     if (r.usealt_wr) begin
-      expect_true(usealt_value_u2 == r.usealt,
-                  $sformatf("usealt value %0d, expected %0d", usealt_value_u2, r.usealt));
+      expect_true(usealt_value_u2 == r.usealt, $sformatf(
+                  "usealt value %0d, expected %0d", usealt_value_u2, r.usealt));
     end
-    expect_true(tage_wr_valid_u2 == r.wr_valid,
-                $sformatf("wr_valid %b, expected %b", tage_wr_valid_u2, r.wr_valid));
+    expect_true(tage_wr_valid_u2 == r.wr_valid, $sformatf(
+                "wr_valid %b, expected %b", tage_wr_valid_u2, r.wr_valid));
     for (int t = 1; t <= 7; t++) begin
       if (r.wr_valid[t-1]) begin
-        expect_true(tage_wr_entry_u2[22*(t-1)+:22] == r.entry[22*(t-1)+:22],
-                    $sformatf("T%0d entry %h, expected %h", t, tage_wr_entry_u2[22*(t-1)+:22],
-                              r.entry[22*(t-1)+:22]));
-        expect_true(tage_wr_mask_u2[22*(t-1)+:22] == r.mask[22*(t-1)+:22],
-                    $sformatf("T%0d mask %h, expected %h", t, tage_wr_mask_u2[22*(t-1)+:22],
-                              r.mask[22*(t-1)+:22]));
+        expect_true(
+            tage_wr_entry_u2[22*(t-1)+:22] == r.entry[22*(t-1)+:22], $sformatf(
+            "T%0d entry %h, expected %h", t, tage_wr_entry_u2[22*(t-1)+:22], r.entry[22*(t-1)+:22]
+            ));
+        expect_true(
+            tage_wr_mask_u2[22*(t-1)+:22] == r.mask[22*(t-1)+:22], $sformatf(
+            "T%0d mask %h, expected %h", t, tage_wr_mask_u2[22*(t-1)+:22], r.mask[22*(t-1)+:22]));
       end
     end
   endtask
@@ -358,7 +360,7 @@ module tb_hc_upd_tage;
 
   function automatic void set_provider(ref stim_t s, input int provider, input int alternate);
     s.snap[HC_SN_PROV_LSB+:3] = provider;
-    s.snap[HC_SN_ALT_LSB+:3] = alternate;
+    s.snap[HC_SN_ALT_LSB+:3]  = alternate;
   endfunction
 
   function automatic bit [21:0] dut_entry(int t);
@@ -521,12 +523,12 @@ module tb_hc_upd_tage;
 
     // Saturation at 15 and at 0
     s.usealt = 16'h0F00;
-    s.taken = 2'b00;
+    s.taken  = 2'b00;
     set_slot_dirs(s, 0, 1, 0, 1, 0);
     check(s, r);
     expect_true(!usealt_wr_u2, "counter past 15");
     s.usealt = 16'hF0FF;
-    s.taken = 2'b01;
+    s.taken  = 2'b01;
     set_slot_dirs(s, 0, 1, 0, 1, 1);
     check(s, r);
     expect_true(!usealt_wr_u2, "counter below 0");
@@ -614,9 +616,9 @@ module tb_hc_upd_tage;
     check(s, r);
     expect_true(alloc_attempt_u2, "attempt without candidate");
     expect_true(tage_wr_valid_u2 == 7'b1111110, "u down above T1");
-    expect_true(dut_mask(3) == 22'h0000C0 && dut_entry(3)[7:6] == 2'd2, "T3 u 3 to 2");
-    expect_true(dut_mask(5) == 22'h0000C0 && dut_entry(5)[7:6] == 2'd1, "T5 u 2 to 1");
-    expect_true(dut_entry(7)[7:6] == 2'd0, "T7 u 1 to 0");
+    expect_true(dut_mask(3) == 22'h0000C0 && dut_entry(3) [7:6] == 2'd2, "T3 u 3 to 2");
+    expect_true(dut_mask(5) == 22'h0000C0 && dut_entry(5) [7:6] == 2'd1, "T5 u 2 to 1");
+    expect_true(dut_entry(7) [7:6] == 2'd0, "T7 u 1 to 0");
     expect_true(bim_step_en_u2 == 0, "P = 1 blocks the bimodal");
   endtask
 
@@ -632,14 +634,14 @@ module tb_hc_upd_tage;
     set_slot_dirs(s, 0, 0, 0, 0, 0);
     set_slot_dirs(s, 1, 1, 1, 0, 1);
     check(s, r);
-    expect_true(tage_wr_valid_u2 == 7'b0000100 && dut_entry(3) == own_entry(s, 3, 2'd1, 3'd3, 3'd4)
-                && dut_mask(3) == 22'h00003F, "both counters of T3");
+    expect_true(tage_wr_valid_u2 == 7'b0000100 && dut_entry(3) == own_entry(s, 3, 2'd1, 3'd3, 3'd4
+                ) && dut_mask(3) == 22'h00003F, "both counters of T3");
 
     // u up by slot 0, down by slot 1: no u in the mask
     set_slot_dirs(s, 0, 0, 1, 0, 0);
     set_slot_dirs(s, 1, 0, 1, 0, 1);
     check(s, r);
-    expect_true(dut_mask(3) == 22'h00003F && dut_entry(3)[7:6] == 2'd1, "u back to 1");
+    expect_true(dut_mask(3) == 22'h00003F && dut_entry(3) [7:6] == 2'd1, "u back to 1");
 
     // Slot 0 allocates in T4, slot 1 finds T4 at u 0 and allocates there again
     s = quiet();
@@ -673,8 +675,8 @@ module tb_hc_upd_tage;
     set_slot_dirs(s, 1, 0, 0, 0, 0);
     check(s, r);
     expect_true(r.decayed == 2'b01 && r.allocated == 7'b1000000, "reference: decay then T7");
-    expect_true(dut_entry(6) == make_entry(2'd0, 12'h555, 2'd1, 3'd3, 3'd3) && dut_mask(6) == 22'h0000C0,
-                "T6 worn to 1");
+    expect_true(dut_entry(6) == make_entry(2'd0, 12'h555, 2'd1, 3'd3, 3'd3) && dut_mask(6
+                ) == 22'h0000C0, "T6 worn to 1");
     expect_true(dut_entry(7) == own_entry(s, 7, 2'd0, 3'd4, 3'd3) && dut_mask(7) == 22'h3FFFFF,
                 "T7 allocated by slot 1");
     expect_true(dut_entry(5) == own_entry(s, 5, 2'd3, 3'd4, 3'd4), "T5 both counters up");
@@ -691,7 +693,8 @@ module tb_hc_upd_tage;
     set_slot_dirs(s, 0, 1, 0, 1, 0);
     set_slot_dirs(s, 1, 1, 0, 1, 0);
     check(s, r);
-    expect_true(tage_wr_valid_u2 == 0 && !alloc_attempt_u2 && !usealt_wr_u2, "TAGE_EN clear trained");
+    expect_true(tage_wr_valid_u2 == 0 && !alloc_attempt_u2 && !usealt_wr_u2,
+                "TAGE_EN clear trained");
     expect_true(bim_step_en_u2, "TAGE_EN clear must let the bimodal step");
   endtask
 
@@ -774,9 +777,9 @@ module tb_hc_upd_tage;
   endfunction
 
   function automatic bit [21:0] random_entry(stim_t s, int t);
-    bit [1:0]  tid = s.tid;
+    bit [ 1:0] tid = s.tid;
     bit [11:0] tag = snap_tag(s, t);
-    bit [1:0]  u = chance(45) ? 2'd0 : rnd_below(4);
+    bit [ 1:0] u = chance(45) ? 2'd0 : rnd_below(4);
     if (chance(30)) tag = rnd_below(4096);
     else if (chance(10)) tag = tag ^ (12'h1 << rnd_below(12));
     if (chance(15)) tid = rnd_below(4);
@@ -836,17 +839,19 @@ module tb_hc_upd_tage;
       usealt_writes += r.usealt_wr;
       writes += (r.wr_valid != 0);
     end
-    $display("random: %0d vectors, %0d with writes, %0d attempts, %0d allocating, %0d on both slots",
-             count, writes, attempts, allocations, both_allocating);
+    $display(
+        "random: %0d vectors, %0d with writes, %0d attempts, %0d allocating, %0d on both slots",
+        count, writes, attempts, allocations, both_allocating);
     $display("random: %0d wearing down, %0d then allocating, %0d provider steps on both slots",
              decays, decay_then_allocate, provider_steps);
     $display("random: %0d use-alternate writes", usealt_writes);
     // The rule mix must be reached or the comparison means little.
     expect_true(writes > count / 4 && attempts > count / 10 && allocations > count / 20,
                 "random mix too thin for writes or allocations");
-    expect_true(both_allocating > 0 && decay_then_allocate > 0 && decays > 0 && provider_steps > 0
+    expect_true(
+        both_allocating > 0 && decay_then_allocate > 0 && decays > 0 && provider_steps > 0
                 && usealt_writes > 0,
-                "random mix missed a rule");
+        "random mix missed a rule");
   endtask
 
   // ----------------------------------------------------------------------
@@ -861,7 +866,7 @@ module tb_hc_upd_tage;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("count=%d", count)) count = 20000;
     rng_state = 64'h9E3779B97F4A7C15 ^ longint'(seed);
-    current = test;
+    current   = test;
 
     case (test)
       "quiet": test_quiet();
