@@ -162,8 +162,8 @@ module hc_upd_tage (
   );
 
   // Writes and masks
-  // An allocation that rebuilds the base entry bit for bit writes nothing,
-  // like any other table whose base entry did not change.
+  // An allocation always writes its whole entry, even one that rebuilds the
+  // base bit for bit, because the record and the RAM may disagree.
   generate
     for (index = 0; index < TABLES; index = index + 1) begin : g_write
       wire [ENTRY_W-1:0] base = base_entries[index*ENTRY_W+:ENTRY_W];
@@ -179,9 +179,9 @@ module hc_upd_tage (
         {HC_TAGE_CTR_W{ctr0_moved}}
       };
 
-      assign tage_wr_valid_u2[index] = changed;
-      assign tage_wr_mask_u2[index*ENTRY_W+:ENTRY_W] = ~changed ? {ENTRY_W{1'b0}}
-                                                     : final_alloc[index] ? {ENTRY_W{1'b1}}
+      assign tage_wr_valid_u2[index] = changed | final_alloc[index];
+      assign tage_wr_mask_u2[index*ENTRY_W+:ENTRY_W] = final_alloc[index] ? {ENTRY_W{1'b1}}
+                                                     : ~changed ? {ENTRY_W{1'b0}}
                                                      : field_mask;
     end
   endgenerate

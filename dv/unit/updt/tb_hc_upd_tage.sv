@@ -259,7 +259,7 @@ module tb_hc_upd_tage;
       bit [21:0] mask = 0;
       r.entry[22*(t-1)+:22] = entry[t];
       r.allocated[t-1] = alloc[t];
-      if (entry[t] != base[t]) begin
+      if (entry[t] != base[t] || alloc[t]) begin
         r.wr_valid[t-1] = 1;
         if (alloc[t]) begin
           mask = '1;
@@ -595,10 +595,11 @@ module tb_hc_upd_tage;
     expect_true(tage_wr_valid_u2 == 7'b0000001 && dut_entry(1) == own_entry(s, 1, 2'd0, 3'd3, 3'd3),
                 "T1 fresh entry, slot 0 not taken");
 
-    // The fresh entry equals the base: no write, the attempt still counts
+    // The fresh entry equals the base: the allocation still writes it whole
     set_snap_entry(s, 1, own_entry(s, 1, 2'd0, 3'd3, 3'd3));
     check(s, r);
-    expect_true(tage_wr_valid_u2 == 0 && alloc_attempt_u2, "unchanged allocation");
+    expect_true(tage_wr_valid_u2 == 7'b0000001 && alloc_attempt_u2 && tage_wr_mask_u2[21:0] == 22'h3FFFFF,
+                "unchanged allocation");
   endtask
 
   task automatic test_decay();
