@@ -4,20 +4,27 @@ module fv_wbuf (
 
     input logic issue_enable,
 
-    input logic        packet_btb_valid,
-    input logic [ 1:0] packet_btb_way,
-    input logic [ 9:0] packet_btb_row,
-    input logic [76:0] packet_btb_data,
-    input logic [76:0] packet_btb_mask,
-    input logic        packet_bim_valid,
-    input logic [12:0] packet_bim_idx,
-    input logic [ 3:0] packet_bim_entry,
-    input logic [ 1:0] packet_bim_changed,
+    input logic         packet_btb_valid,
+    input logic [  1:0] packet_btb_way,
+    input logic [  9:0] packet_btb_row,
+    input logic [ 76:0] packet_btb_data,
+    input logic [ 76:0] packet_btb_mask,
+    input logic         packet_bim_valid,
+    input logic [ 12:0] packet_bim_idx,
+    input logic [  3:0] packet_bim_entry,
+    input logic [  1:0] packet_bim_changed,
+    input logic [  6:0] packet_tage_valid,
+    input logic [ 76:0] packet_tage_idx,
+    input logic [153:0] packet_tage_entry,
+    input logic [153:0] packet_tage_mask,
 
-    input logic       btb_rd_en_s0,
-    input logic [9:0] btb_rd_row_s0,
-    input logic       bim_rd_en_s0,
-    input logic [8:0] bim_rd_row_s0
+    input logic        btb_rd_en_s0,
+    input logic [ 9:0] btb_rd_row_s0,
+    input logic        bim_rd_en_s0,
+    input logic [ 8:0] bim_rd_row_s0,
+    input logic        tage_rd_en_s1,
+    input logic [69:0] tage_rd_row_s1,
+    input logic [ 6:0] age_waiting
 );
 
   `include "hc_params.vh"
@@ -25,20 +32,26 @@ module fv_wbuf (
   logic rst_n = 1'b0;
   always_ff @(posedge clk) rst_n <= 1'b1;
 
-  logic [ 2:0] count;
-  logic [ 3:0] btb_wr_en;
-  logic [ 9:0] btb_wr_row;
-  logic [76:0] btb_wr_data;
-  logic [76:0] btb_wr_mask;
-  logic        bim_wr_en;
-  logic [ 8:0] bim_wr_row;
-  logic [63:0] bim_wr_data;
-  logic [63:0] bim_wr_mask;
+  logic [  2:0] count;
+  logic [  3:0] btb_wr_en;
+  logic [  9:0] btb_wr_row;
+  logic [ 76:0] btb_wr_data;
+  logic [ 76:0] btb_wr_mask;
+  logic         bim_wr_en;
+  logic [  8:0] bim_wr_row;
+  logic [ 63:0] bim_wr_data;
+  logic [ 63:0] bim_wr_mask;
+  logic [  6:0] tage_wr_en;
+  logic [ 69:0] tage_wr_row;
+  logic [307:0] tage_wr_data;
+  logic [307:0] tage_wr_mask;
+  logic         grant_stall;
+  logic         wait_blocked;
 
   // Enqueue as hc_upd does it
   // A packet with no write never reaches the buffer, and a full buffer drops.
-  wire         packet = packet_btb_valid || packet_bim_valid;
-  wire         enq_valid = rst_n && packet && count != 3'd4;
+  wire          packet = packet_btb_valid || packet_bim_valid || packet_tage_valid != 7'd0;
+  wire          enq_valid = rst_n && packet && count != 3'd4;
 
   hc_upd_wbuf u_wbuf (
       .clk            (clk),
@@ -54,10 +67,17 @@ module fv_wbuf (
       .enq_bim_idx    (packet_bim_idx),
       .enq_bim_entry  (packet_bim_entry),
       .enq_bim_changed(packet_bim_changed),
+      .enq_tage_valid (packet_tage_valid),
+      .enq_tage_idx   (packet_tage_idx),
+      .enq_tage_entry (packet_tage_entry),
+      .enq_tage_mask  (packet_tage_mask),
       .btb_rd_en_s0   (btb_rd_en_s0),
       .btb_rd_row_s0  (btb_rd_row_s0),
       .bim_rd_en_s0   (bim_rd_en_s0),
       .bim_rd_row_s0  (bim_rd_row_s0),
+      .tage_rd_en_s1  (tage_rd_en_s1),
+      .tage_rd_row_s1 (tage_rd_row_s1),
+      .age_waiting    (age_waiting),
       .count          (count),
       .btb_wr_en      (btb_wr_en),
       .btb_wr_row     (btb_wr_row),
@@ -66,7 +86,13 @@ module fv_wbuf (
       .bim_wr_en      (bim_wr_en),
       .bim_wr_row     (bim_wr_row),
       .bim_wr_data    (bim_wr_data),
-      .bim_wr_mask    (bim_wr_mask)
+      .bim_wr_mask    (bim_wr_mask),
+      .tage_wr_en     (tage_wr_en),
+      .tage_wr_row    (tage_wr_row),
+      .tage_wr_data   (tage_wr_data),
+      .tage_wr_mask   (tage_wr_mask),
+      .grant_stall    (grant_stall),
+      .wait_blocked   (wait_blocked)
   );
 
   // Reference queue
@@ -82,11 +108,16 @@ module fv_wbuf (
   logic [12:0] ref_bim_idx[4];
   logic [3:0] ref_bim_entry[4];
   logic [1:0] ref_bim_changed[4];
+  logic [6:0] ref_tage_pending[4];
+  logic [76:0] ref_tage_idx[4];
+  logic [153:0] ref_tage_entry[4];
+  logic [153:0] ref_tage_mask[4];
 
   wire btb_write = btb_wr_en != 4'd0;
   wire btb_left = !ref_btb_pending[ref_head] || btb_write;
   wire bim_left = !ref_bim_pending[ref_head] || bim_wr_en;
-  wire ref_leave = ref_count != 3'd0 && btb_left && bim_left;
+  wire tage_left = (ref_tage_pending[ref_head] & ~tage_wr_en) == 7'd0;
+  wire ref_leave = ref_count != 3'd0 && btb_left && bim_left && tage_left;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -95,9 +126,11 @@ module fv_wbuf (
       ref_count <= '0;
       ref_btb_pending <= '0;
       ref_bim_pending <= '0;
+      for (int p = 0; p < 4; p++) ref_tage_pending[p] <= '0;
     end else begin
       if (btb_write) ref_btb_pending[ref_head] <= 1'b0;
       if (bim_wr_en) ref_bim_pending[ref_head] <= 1'b0;
+      ref_tage_pending[ref_head] <= ref_tage_pending[ref_head] & ~tage_wr_en;
       if (ref_leave) ref_head <= ref_head + 2'd1;
       if (enq_valid) begin
         ref_btb_pending[ref_tail] <= packet_btb_valid;
@@ -109,6 +142,10 @@ module fv_wbuf (
         ref_bim_idx[ref_tail] <= packet_bim_idx;
         ref_bim_entry[ref_tail] <= packet_bim_entry;
         ref_bim_changed[ref_tail] <= packet_bim_changed;
+        ref_tage_pending[ref_tail] <= packet_tage_valid;
+        ref_tage_idx[ref_tail] <= packet_tage_idx;
+        ref_tage_entry[ref_tail] <= packet_tage_entry;
+        ref_tage_mask[ref_tail] <= packet_tage_mask;
         ref_tail <= ref_tail + 2'd1;
       end
       ref_count <= ref_count + 3'(enq_valid) - 3'(ref_leave);
@@ -146,6 +183,31 @@ module fv_wbuf (
     end
   end
 
+  // Tagged writes of the oldest packet, in the half that index bit 0 picks
+  genvar t;
+  generate
+    for (t = 0; t < 7; t = t + 1) begin : g_table
+      wire [10:0] head_idx = ref_tage_idx[ref_head][11*t+:11];
+      wire [21:0] head_entry = ref_tage_entry[ref_head][22*t+:22];
+      wire [21:0] head_mask = ref_tage_mask[ref_head][22*t+:22];
+      wire [43:0] head_data = head_idx[0] ? {head_entry, 22'd0} : {22'd0, head_entry};
+      wire [43:0] head_row_mask = head_idx[0] ? {head_mask, 22'd0} : {22'd0, head_mask};
+      wire read_here = tage_rd_en_s1 && tage_rd_row_s1[10*t+:10] == head_idx[10:1];
+
+      always_comb begin
+        if (rst_n && tage_wr_en[t]) begin
+          assert (ref_count != 3'd0 && ref_tage_pending[ref_head][t]);
+          assert (tage_wr_row[10*t+:10] == head_idx[10:1]);
+          assert (tage_wr_data[44*t+:44] == head_data);
+          assert (tage_wr_mask[44*t+:44] == head_row_mask);
+          assert (!(tage_rd_en_s1 && tage_rd_row_s1[10*t+:10] == tage_wr_row[10*t+:10]));
+        end
+        if (rst_n && ref_count != 3'd0 && issue_enable && ref_tage_pending[ref_head][t] && !read_here)
+          assert (tage_wr_en[t]);
+      end
+    end
+  endgenerate
+
   // No write meets a read of its row
   always_comb begin
     if (rst_n) begin
@@ -169,7 +231,7 @@ module fv_wbuf (
 
   // Four cycles without reads or enqueues drain the buffer.
   logic [2:0] quiet_cycles;
-  wire quiet = issue_enable && !btb_rd_en_s0 && !bim_rd_en_s0 && !enq_valid;
+  wire quiet = issue_enable && !btb_rd_en_s0 && !bim_rd_en_s0 && !tage_rd_en_s1 && !enq_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !quiet) quiet_cycles <= '0;
@@ -198,12 +260,15 @@ module fv_wbuf (
       always_comb begin
         if (rst_n && !in_use) begin
           assert (!u_wbuf.btb_pending[p] && !u_wbuf.bim_pending[p]);
+          assert (u_wbuf.tage_pending[p] == 7'd0);
           assert (!ref_btb_pending[p] && !ref_bim_pending[p]);
+          assert (ref_tage_pending[p] == 7'd0);
         end
         if (rst_n && in_use) begin
           assert (ref_btb_pending[p] == u_wbuf.btb_pending[p]);
           assert (ref_bim_pending[p] == u_wbuf.bim_pending[p]);
-          assert (ref_btb_pending[p] || ref_bim_pending[p]);
+          assert (ref_tage_pending[p] == u_wbuf.tage_pending[p]);
+          assert (ref_btb_pending[p] || ref_bim_pending[p] || ref_tage_pending[p] != 7'd0);
           if (ref_btb_pending[p]) begin
             assert (ref_btb_way[p] == u_wbuf.btb_way[p]);
             assert (ref_btb_row[p] == u_wbuf.btb_row[p]);
@@ -215,10 +280,125 @@ module fv_wbuf (
             assert (ref_bim_entry[p] == u_wbuf.bim_entry[p]);
             assert (ref_bim_changed[p] == u_wbuf.bim_changed[p]);
           end
+          for (int i = 0; i < 7; i++) begin
+            if (ref_tage_pending[p][i]) begin
+              assert (ref_tage_idx[p][11*i+:11] == u_wbuf.tage_idx[p][11*i+:11]);
+              assert (ref_tage_entry[p][22*i+:22] == u_wbuf.tage_entry[p][22*i+:22]);
+              assert (ref_tage_mask[p][22*i+:22] == u_wbuf.tage_mask[p][22*i+:22]);
+            end
+          end
         end
       end
     end
   endgenerate
+
+  // Wait bound
+  // The arbiter grants nothing in a grant_stall cycle, so that cycle has no
+  // s0 read and the next one no s1 read. An aging write waits only for an
+  // s1 read. We count, per write of the oldest packet, the cycles it has
+  // waited so far, and the specification bounds that at six.
+  logic stall_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) stall_last <= 1'b0;
+    else stall_last <= grant_stall;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assume (!grant_stall || (!btb_rd_en_s0 && !bim_rd_en_s0));
+      assume (!stall_last || !tage_rd_en_s1);
+      assume (age_waiting == 7'd0 || tage_rd_en_s1);
+    end
+  end
+
+  logic [2:0] btb_waited;
+  logic [2:0] bim_waited;
+  logic [2:0] tage_waited[7];
+  wire btb_waits = issue_enable && ref_count != 3'd0 && ref_btb_pending[ref_head] && !btb_write;
+  wire bim_waits = issue_enable && ref_count != 3'd0 && ref_bim_pending[ref_head] && !bim_wr_en;
+  wire [6:0] tage_waits = {7{issue_enable && ref_count != 3'd0}} & ref_tage_pending[ref_head] & ~tage_wr_en;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      btb_waited <= '0;
+      bim_waited <= '0;
+      for (int i = 0; i < 7; i++) tage_waited[i] <= '0;
+    end else begin
+      btb_waited <= btb_waits ? btb_waited + 3'd1 : 3'd0;
+      bim_waited <= bim_waits ? bim_waited + 3'd1 : 3'd0;
+      for (int i = 0; i < 7; i++) tage_waited[i] <= tage_waits[i] ? tage_waited[i] + 3'd1 : 3'd0;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (btb_waited <= 3'd6);
+      assert (bim_waited <= 3'd6);
+      for (int i = 0; i < 7; i++) assert (tage_waited[i] <= 3'd6);
+    end
+  end
+
+  // Blocked cycles and the stall request against the specification
+  wire btb_read_here = btb_rd_en_s0 && btb_rd_row_s0 == ref_btb_row[ref_head];
+  wire bim_read_here = bim_rd_en_s0 && bim_rd_row_s0 == ref_bim_idx[ref_head][12:4];
+  wire [6:0] tage_read_here = {
+    g_table[6].read_here,
+    g_table[5].read_here,
+    g_table[4].read_here,
+    g_table[3].read_here,
+    g_table[2].read_here,
+    g_table[1].read_here,
+    g_table[0].read_here
+  };
+  wire expect_blocked = (issue_enable && ref_count != 3'd0
+                         && ((ref_btb_pending[ref_head] && btb_read_here)
+                             || (ref_bim_pending[ref_head] && bim_read_here)
+                             || (ref_tage_pending[ref_head] & tage_read_here) != 7'd0))
+                        || age_waiting != 7'd0;
+  logic [2:0] blocked_run;
+  logic expect_stall;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      blocked_run  <= '0;
+      expect_stall <= 1'b0;
+    end else begin
+      blocked_run  <= (expect_stall || !expect_blocked) ? 3'd0 : blocked_run + 3'd1;
+      expect_stall <= expect_blocked && blocked_run == 3'(HC_WAIT_LIMIT - 1);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (wait_blocked == expect_blocked);
+      assert (grant_stall == expect_stall);
+      assert (blocked_run == u_wbuf.blocked_count);
+    end
+  end
+
+  // Blocked-cycle count, which closes the induction of the bound
+  always_comb begin
+    if (rst_n) begin
+      assert (u_wbuf.blocked_count <= 3'd4);
+      assert ((u_wbuf.blocked_count == 3'd4) == grant_stall);
+      if (stall_last) begin
+        assert (u_wbuf.blocked_count == 3'd0 && !grant_stall);
+        assert (btb_waited == 3'd0 && bim_waited == 3'd0);
+      end
+      if (!stall_last) begin
+        assert (btb_waited <= u_wbuf.blocked_count);
+        assert (bim_waited <= u_wbuf.blocked_count);
+        for (int i = 0; i < 7; i++) assert (tage_waited[i] <= u_wbuf.blocked_count);
+      end
+    end
+  end
+
+  // Longest waits
+  always_comb begin
+    if (rst_n) cover (tage_waited[0] == 3'd5);
+    if (rst_n) cover (btb_waited == 3'd4);
+  end
 
   // Full buffer with a blocked head
   always_comb begin

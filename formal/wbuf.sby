@@ -10,7 +10,7 @@ cover: mode cover
 cover: depth 8
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -I . hc_upd_wbuf.v fv_wbuf.sv --top fv_wbuf
