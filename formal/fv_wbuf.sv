@@ -260,14 +260,14 @@ module fv_wbuf (
       always_comb begin
         if (rst_n && !in_use) begin
           assert (!u_wbuf.btb_pending[p] && !u_wbuf.bim_pending[p]);
-          assert (u_wbuf.tage_pending[p] == 7'd0);
+          assert (u_wbuf.tage_pending[7*p+:7] == 7'd0);
           assert (!ref_btb_pending[p] && !ref_bim_pending[p]);
           assert (ref_tage_pending[p] == 7'd0);
         end
         if (rst_n && in_use) begin
           assert (ref_btb_pending[p] == u_wbuf.btb_pending[p]);
           assert (ref_bim_pending[p] == u_wbuf.bim_pending[p]);
-          assert (ref_tage_pending[p] == u_wbuf.tage_pending[p]);
+          assert (ref_tage_pending[p] == u_wbuf.tage_pending[7*p+:7]);
           assert (ref_btb_pending[p] || ref_bim_pending[p] || ref_tage_pending[p] != 7'd0);
           if (ref_btb_pending[p]) begin
             assert (ref_btb_way[p] == u_wbuf.btb_way[p]);

@@ -69,19 +69,19 @@ module hc_upd_wbuf (
   reg [               2:0] count_q;
   reg [       PACKETS-1:0] btb_pending;
   reg [       PACKETS-1:0] bim_pending;
-  reg [        TABLES-1:0] tage_pending[0:PACKETS-1];
+  reg [PACKETS*TABLES-1:0] tage_pending;
 
   // Packet storage
-  reg [               1:0] btb_way     [0:PACKETS-1];
-  reg [  HC_BTB_SET_W-1:0] btb_row     [0:PACKETS-1];
-  reg [HC_BTB_ENTRY_W-1:0] btb_data    [0:PACKETS-1];
-  reg [HC_BTB_ENTRY_W-1:0] btb_mask    [0:PACKETS-1];
-  reg [  HC_BIM_IDX_W-1:0] bim_idx     [0:PACKETS-1];
-  reg [HC_BIM_ENTRY_W-1:0] bim_entry   [0:PACKETS-1];
-  reg [               1:0] bim_changed [0:PACKETS-1];
-  reg [  TABLES*IDX_W-1:0] tage_idx    [0:PACKETS-1];
-  reg [TABLES*ENTRY_W-1:0] tage_entry  [0:PACKETS-1];
-  reg [TABLES*ENTRY_W-1:0] tage_mask   [0:PACKETS-1];
+  reg [               1:0] btb_way      [0:PACKETS-1];
+  reg [  HC_BTB_SET_W-1:0] btb_row      [0:PACKETS-1];
+  reg [HC_BTB_ENTRY_W-1:0] btb_data     [0:PACKETS-1];
+  reg [HC_BTB_ENTRY_W-1:0] btb_mask     [0:PACKETS-1];
+  reg [  HC_BIM_IDX_W-1:0] bim_idx      [0:PACKETS-1];
+  reg [HC_BIM_ENTRY_W-1:0] bim_entry    [0:PACKETS-1];
+  reg [               1:0] bim_changed  [0:PACKETS-1];
+  reg [  TABLES*IDX_W-1:0] tage_idx     [0:PACKETS-1];
+  reg [TABLES*ENTRY_W-1:0] tage_entry   [0:PACKETS-1];
+  reg [TABLES*ENTRY_W-1:0] tage_mask    [0:PACKETS-1];
 
   always @(posedge clk) begin
     if (enq_valid) begin
@@ -106,7 +106,7 @@ module hc_upd_wbuf (
   wire [HC_BIM_ROW_W-1:0] head_bim_row = head_bim_idx[HC_BIM_IDX_W-1:HC_BIM_IDX_W-HC_BIM_ROW_W];
   wire [HC_BIM_IDX_W-HC_BIM_ROW_W-1:0] head_bim_slot = head_bim_idx[HC_BIM_IDX_W-HC_BIM_ROW_W-1:0];
 
-  wire [TABLES-1:0] head_tage_pending = tage_pending[head_ptr];
+  wire [TABLES-1:0] head_tage_pending = tage_pending[head_ptr*TABLES+:TABLES];
   wire [TABLES*IDX_W-1:0] head_tage_idx = tage_idx[head_ptr];
   wire [TABLES*ENTRY_W-1:0] head_tage_entry = tage_entry[head_ptr];
   wire [TABLES*ENTRY_W-1:0] head_tage_mask = tage_mask[head_ptr];
@@ -146,9 +146,6 @@ module hc_upd_wbuf (
       count_q     <= 3'd0;
       btb_pending <= {PACKETS{1'b0}};
       bim_pending <= {PACKETS{1'b0}};
-      for (packet = 0; packet < PACKETS; packet = packet + 1) begin
-        tage_pending[packet] <= {TABLES{1'b0}};
-      end
     end else begin
       if (enq_valid) begin
         tail_ptr <= tail_ptr + 1'b1;
@@ -160,13 +157,28 @@ module hc_upd_wbuf (
 
       for (packet = 0; packet < PACKETS; packet = packet + 1) begin
         if (enq_valid && (tail_ptr == packet[PTR_W-1:0])) begin
-          btb_pending[packet]  <= enq_btb_valid;
-          bim_pending[packet]  <= enq_bim_valid;
-          tage_pending[packet] <= enq_tage_valid;
+          btb_pending[packet] <= enq_btb_valid;
+          bim_pending[packet] <= enq_bim_valid;
         end else if (head_ptr == packet[PTR_W-1:0]) begin
-          btb_pending[packet]  <= btb_pending[packet] & ~btb_go;
-          bim_pending[packet]  <= bim_pending[packet] & ~bim_go;
-          tage_pending[packet] <= tage_pending[packet] & ~tage_go;
+          btb_pending[packet] <= btb_pending[packet] & ~btb_go;
+          bim_pending[packet] <= bim_pending[packet] & ~bim_go;
+        end
+      end
+    end
+  end
+
+  // Pending tagged writes
+  integer tagged_packet;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tage_pending <= {(PACKETS * TABLES) {1'b0}};
+    end else begin
+      for (tagged_packet = 0; tagged_packet < PACKETS; tagged_packet = tagged_packet + 1) begin
+        if (enq_valid && (tail_ptr == tagged_packet[PTR_W-1:0])) begin
+          tage_pending[tagged_packet*TABLES+:TABLES] <= enq_tage_valid;
+        end else if (head_ptr == tagged_packet[PTR_W-1:0]) begin
+          tage_pending[tagged_packet*TABLES+:TABLES] <= tage_pending[tagged_packet*TABLES+:TABLES] & ~tage_go;
         end
       end
     end
