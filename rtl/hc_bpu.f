@@ -17,6 +17,7 @@ rtl/core/hc_ftq.v
 rtl/core/hc_upd_recent.v
 rtl/core/hc_upd_pkt.v
 rtl/core/hc_upd_wbuf.v
+rtl/core/hc_upd_age.v
 rtl/core/hc_upd_tage_slot.v
 rtl/core/hc_upd_tage.v
 rtl/core/hc_upd.v
