@@ -3,5 +3,6 @@ package hc_chk_pkg;
 
   longint fold_checks;
   longint fold_wrap_checks;
+  longint s2_providers[8];
 
 endpackage

@@ -139,6 +139,20 @@ module hc_chk_provider (
   `include "hc_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Blocks in s2 by provider, killed and wrong-path blocks included
+  always_ff @(posedge clk) begin
+    if (rst_n && valid_s2) begin
+      hc_chk_pkg::s2_providers[0]++;
+      for (int k = 6; k >= 0; k--) begin
+        if (tage_hit_s2[k]) begin
+          hc_chk_pkg::s2_providers[0]--;
+          hc_chk_pkg::s2_providers[k+1]++;
+          break;
+        end
+      end
+    end
+  end
+
   genvar i;
   generate
     for (i = 0; i < 7; i = i + 1) begin : g_table

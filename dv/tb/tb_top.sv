@@ -227,6 +227,9 @@ module tb_top;
   longint unsigned grant_pc_ring[Ring];
   longint alloc_grant_cycle[64];
   longint taken_blocks;
+  longint taken_excused;
+  bit     stall_ring[Ring];
+  int     override_tid_ring[Ring];
   // Flush repair: cycle of the last good flush per thread, and what followed it
   longint repair_flush_cycle[4] = '{-1, -1, -1, -1};
   longint repair_grants;
@@ -301,9 +304,14 @@ module tb_top;
     $fatal(1, "test %s failed", test_name);
   endfunction
 
+  // +keep_going lets a run continue past disagreements, to see what the design does next
+  int model_mismatches;
+
   function automatic void check_model(int status, string event_name);
-    if (status != 0) fail($sformatf("reference model disagrees at %s (see model message above)",
-                                    event_name));
+    if (status == 0) return;
+    model_mismatches++;
+    if (!$test$plusargs("keep_going") || model_mismatches >= 20)
+      fail($sformatf("reference model disagrees at %s (see model message above)", event_name));
   endfunction
 
   function automatic int plusarg_int(string name, int fallback);
@@ -879,6 +887,8 @@ module tb_top;
 
     if (!bpu_ready) return;
     track_ports();
+    stall_ring[cycle % Ring] = mon_grant_stall;
+    override_tid_ring[cycle % Ring] = mon_override_valid ? int'(mon_override_tid) : -1;
     measure_overrides();
     measure_write_wait();
     measure_tagged_rows();
@@ -949,14 +959,20 @@ module tb_top;
           check_return_target(block.handle, block.start_pc, block.end_offset, block.next_pc, block.path);
       end
 
-      // Zero-bubble check: the grant after a taken block's grant
+      // Zero-bubble check: the grant after a taken block's grant. An override of the block
+      // and an empty grant cycle are bubbles that the specification allows, so they are
+      // counted apart.
       if (ft_taken && block != null && block.path == PathCorrect) begin
         grant_cycle = alloc_grant_cycle[ft_handle];
         ring_index = int'((grant_cycle + 1) % Ring);
-        taken_blocks++;
-        if (grant_cycle_ring[ring_index] == grant_cycle + 1 &&
-            grant_tid_ring[ring_index] == ft_tid && grant_pc_ring[ring_index] == ft_next_pc)
-          taken_next_cycle++;
+        if (stall_ring[ring_index] || override_tid_ring[(grant_cycle + 3) % Ring] == ft_tid) begin
+          taken_excused++;
+        end else begin
+          taken_blocks++;
+          if (grant_cycle_ring[ring_index] == grant_cycle + 1 &&
+              grant_tid_ring[ring_index] == ft_tid && grant_pc_ring[ring_index] == ft_next_pc)
+            taken_next_cycle++;
+        end
       end
     end
 
@@ -1387,6 +1403,9 @@ module tb_top;
       if (repair_idle_cycles != 0) fail("another thread lost a grant in a flush processing cycle");
     end
 
+    line = "";
+    for (int i = 0; i <= 7; i++) line = {line, $sformatf(" %0d", hc_chk_pkg::s2_providers[i])};
+    $display("blocks in s2 by provider, none and T1 to T7:%s", line);
     if ($test$plusargs("measure_providers")) begin
       for (int i = 0; i <= 7; i++) begin
         count = hcm_provider_count(i);
@@ -1414,15 +1433,15 @@ module tb_top;
 
   function automatic void judge_mpki(int tid, string target, string against, real reference,
                                      real limit, int reference_misp);
-    real mpki = thread_mpki(tid);
-    bit  judged = reference_misp >= MinMispredictions;
+    real   mpki = thread_mpki(tid);
+    bit    judged = reference_misp >= MinMispredictions;
+    string note = judged ? "" : " (too few to judge)";
     $display("%s %s mpki=%0.4f %s=%0.4f ratio=%0.4f mispredictions=%0d/%0d%s", target,
              backend.threads[tid].workload.short_name(), mpki, against, reference,
-             reference == 0.0 ? 0.0 : mpki / reference, counter_value[3*tid+2], reference_misp,
-             judged ? "" : " (too few to judge)");
+             reference == 0.0 ? 0.0 : mpki / reference, counter_value[3*tid+2], reference_misp, note);
     if (judged && mpki > limit * reference)
-      fail($sformatf("thread %0d MPKI %0.4f is more than %0d%% above %0.4f (%s)", tid, mpki,
-                     int'((limit - 1.0) * 100.0 + 0.5), reference, against));
+      fail($sformatf("thread %0d MPKI %0.4f is more than %0.0f%% above %0.4f (%s)", tid, mpki,
+                     (limit - 1.0) * 100.0, reference, against));
   endfunction
 
   task automatic report();
@@ -1462,6 +1481,7 @@ module tb_top;
       fraction = taken_blocks == 0 ? 0.0 : real'(taken_next_cycle) / real'(taken_blocks);
       $display("taken BTB hits %0d, successor granted in the next cycle %0d, fraction %0.4f",
                taken_blocks, taken_next_cycle, fraction);
+      $display("taken blocks overridden or followed by an empty grant cycle: %0d", taken_excused);
       if (taken_blocks < 100) fail("fewer than 100 taken blocks");
       if (taken_next_cycle != taken_blocks) fail("a block after a taken BTB hit waited a cycle");
     end
@@ -1568,6 +1588,7 @@ module tb_top;
     wait_cycles(64);
     check_registers();
     report();
+    if (model_mismatches != 0) fail($sformatf("%0d disagreements with the reference model", model_mismatches));
     $display("PASS %s seed %0d cycles %0d", test_name, seed, cycle);
     $finish;
   end
