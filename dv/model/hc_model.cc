@@ -416,6 +416,13 @@ int Model::settle_packet(bool enqueued, bool dropped) {
     staged_ = true;
     staged_packet_ = train(job.block, job.outcome, recent_, lfsr_, usealt_[job.block.tid]);
     retired = retired_cond(job.block, job.outcome);
+    const TageSnapshot &tage = job.block.snapshot.tage;
+    for (unsigned i = 0; i < job.block.slots; i++) {
+      const BlockSlot &slot = job.block.slot[i];
+      if (tage.enabled && slot.type == kCond && job.outcome.resolved[i] && job.outcome.cut.covers(slot.offset)) {
+        providers_[tage.provider]++;
+      }
+    }
   }
   if (age_enable_ && retired != 0) {
     age_count_ += retired;

@@ -74,6 +74,9 @@ class Model {
   int end_cycle();
 
   uint64_t counter(unsigned index) const;
+
+  // Trained conditional slots by provider, 0 for the bimodal base
+  uint64_t provider_count(unsigned table) const { return table <= kTageTables ? providers_[table] : 0; }
   unsigned usealt(unsigned tid) const { return usealt_start_[tid % kThreads]; }
   unsigned status_errors() const { return errors_; }
   void clear_errors(unsigned w1c) { errors_ &= ~w1c; }
@@ -178,6 +181,7 @@ class Model {
   std::deque<Buffered> buffer_;
   RecentRows recent_;
   uint16_t lfsr_ = kLfsrSeed;
+  std::array<uint64_t, kTageTables + 1> providers_{};
   bool pred_enable_ = true;
   bool ras_enable_ = true;
   bool tage_enable_ = true;

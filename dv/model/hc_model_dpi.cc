@@ -109,6 +109,8 @@ long long hcm_counter(int index) { return (long long)model.counter(unsigned(inde
 
 long long hcm_usealt(int tid) { return (long long)model.usealt(unsigned(tid)); }
 
+long long hcm_provider_count(int table) { return (long long)model.provider_count(unsigned(table)); }
+
 int hcm_status_errors(void) { return int(model.status_errors()); }
 
 int hcm_clear_errors(int w1c) {

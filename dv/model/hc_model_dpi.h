@@ -59,6 +59,9 @@ long long hcm_counter(int index);
 // Use-alternate counter of a thread as held during the current cycle
 long long hcm_usealt(int tid);
 
+// Trained conditional slots whose provider was table 1..7, or the bimodal base for 0
+long long hcm_provider_count(int table_number);
+
 // Sticky STATUS error bits as the model has them (bit 1 ERR_HANDLE, bit 2 ERR_ORDER)
 int hcm_status_errors(void);
 int hcm_clear_errors(int w1c);
