@@ -129,6 +129,11 @@ entry was overwritten.
 Programs under ``dv/tests/cases/tb`` are written by
 ``dv/tests/cases/tb/gen_cases.py``, which assembles and runs them.
 
+A disagreement with the model stops the test. With ``+keep_going`` the
+test goes on for up to 20 disagreements and then fails, which shows
+whether the design makes a missing write later. ``+verbose`` prints
+every cycle's grant, allocation, transfer and table events.
+
 .. list-table::
    :header-rows: 1
 
@@ -146,7 +151,9 @@ Programs under ``dv/tests/cases/tb`` are written by
    * - ``zero_bubble``
      - One thread on ``hotloop``. Every correct-path block predicted taken
        must have its successor granted in the next cycle, and the fraction
-       is printed
+       is printed. A block that was overridden, or whose next cycle was an
+       empty grant cycle, is counted apart, because both bubbles are part of
+       the specification
      - Target 1
    * - ``pool_full``
      - Long holds and slow retire on four threads, thread 3 never retires.
