@@ -1,12 +1,11 @@
-// Per-thread global and path history with the folded histories of the tagged tables
+// Per-thread global and path history, with the folded histories of the tagged tables
 //
-// Every thread has a 1,024-bit circular history buffer in flops, a head
-// pointer, a 16-bit path history and 21 folds. The s1 block pushes its 0 to 2
-// bits and the folds follow incrementally, using the bits that leave each
-// window. An override in s3 restores the block's pre-block state from our own
-// s2/s3 copies and applies the final bits. A flush being processed rebuilds the
-// buffer from the checkpoint, and the cycle after it refolds the thread from
-// the buffer. Per thread, a repair wins over an override, which wins over s1.
+// Each thread has a 1,024-bit circular buffer in flops, a head pointer, a
+// 16-bit path history and 21 folds, which the s1 block advances incrementally
+// with the bits that leave each window. An override in s3 restores the block's
+// pre-block state from our own s2 and s3 copies and applies the final bits. A
+// repair rebuilds the buffer from the checkpoint, and in the next cycle we
+// refold the thread from the buffer.
 module hc_ghr (
     input wire clk,
     input wire rst_n,
@@ -54,10 +53,9 @@ module hc_ghr (
 
   `include "hc_params.vh"
 
-  // A proof runs with a small buffer and short lengths. HIST_BITS must be a
-  // power of two, and every length at least 2 and at most HIST_BITS - 4
-  // because an override relies on the window below the restored head being
-  // untouched by the two blocks behind it.
+  // Smaller sizes are for proofs. HIST_BITS must be a power of two and every
+  // length between 2 and HIST_BITS - 4, because an override relies on the
+  // window below the restored head being untouched by the two blocks behind.
   parameter integer HIST_BITS = HC_GHR_BITS;
   parameter integer LEN_1 = HC_HIST_LEN_1;
   parameter integer LEN_2 = HC_HIST_LEN_2;

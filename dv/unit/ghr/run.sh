@@ -14,7 +14,7 @@ fi
 
 if ! verilator --binary --timing --assert -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Irtl/include \
     -Mdir "$build/obj" --top-module tb_ghr \
-    rtl/core/hc_ghr.v dv/unit/ghr/tb_ghr.sv >"$build/build.log" 2>&1; then
+    rtl/core/hc_ghr_fold_push.v rtl/core/hc_ghr_fold_tree.v rtl/core/hc_ghr.v dv/unit/ghr/tb_ghr.sv >"$build/build.log" 2>&1; then
   cat "$build/build.log"
   echo "0 passed, 1 failed"
   exit 1
@@ -42,6 +42,7 @@ for seed in 1 2 3 4 5 6 7 8; do
 done
 run busy_repair +seed=11 +cycles=20000 +push=90 +repair=40
 run rare_repair +seed=12 +cycles=40000 +push=95 +repair=3
+run busy_override +seed=13 +cycles=20000 +push=95 +repair=10 +override=80
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
