@@ -800,10 +800,10 @@ module tb_ghr;
   endfunction
 
   // Directed fold walk across the buffer wrap
-  // A repair of thread 1 to head 1000 pushes a single taken bit, the refold
-  // picks it up, and zeros are pushed one or two at a time while override
-  // and repair of other threads go on. The bit crosses the wrap and leaves
-  // the 640-bit window at head 616.
+  // A repair of thread 1 to head 1000 pushes a single taken bit, while
+  // thread 0 is overridden. The refold picks the bit up, and zeros are pushed
+  // one or two at a time while thread 2 is repaired now and then. The bit
+  // crosses the wrap and leaves the 640-bit window after 640 more pushes.
   task automatic run_walk();
     checkpoint_t ck;
     checkpoint_t none;
@@ -853,7 +853,7 @@ module tb_ghr;
       report("directed walk did not wrap", 1, cycle_count, 0, dut_head(1));
     end
 
-    // Back-to-back repairs of thread 1 to head 10 with a 1 at 9 and at 10,
+    // Back-to-back repairs of thread 1 to heads 9 and 10, each pushing a 1,
     // then a push right after the refold
     ck = '0;
     ck.head = 10'd9;
