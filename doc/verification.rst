@@ -335,9 +335,11 @@ was each table, 0 for the bimodal base).
        again. Bit-exact against the model
      - S4
 
-``flush_grant`` (a flush and a grant of one thread in one cycle) and
-``repair_latency`` (the next grant two cycles after every flush) run
-with the tagged tables as they are.
+``flush_grant`` (a flush and a grant of one thread in one cycle) runs
+with the tagged tables as it is. ``repair_latency`` requires the next
+grant of a thread running alone exactly two cycles after each of at
+least 100 flushes. It runs ``strsearch`` (4,000 lines, about 1,000
+flushes), because ``period4`` now mispredicts only about ten times.
 
 Targets 2 and 3
 ~~~~~~~~~~~~~~~

@@ -78,7 +78,7 @@ tests+=(
   "apb|14|+test=apb +prog0=$cases/bringup +prog1=$cases/rvcall"
   "pred_en|15|+test=pred_en $four_a +records=2000"
   "program_switch|17|+prog0=$traces/quicksort +switch0=$traces/crc32 +prog1=$traces/sieve +switch1=$traces/matmul +records=2000 +need_switches=2 +need_not_branch=3"
-  "repair_latency|32|+prog0=$traces/period4 $fast +records=4000 +measure_repair"
+  "repair_latency|32|+prog0=$traces/strsearch $fast +records=4000 +measure_repair"
   "throughput|16|+test=throughput +prog0=$cases/stream +prog1=$cases/stream +prog2=$cases/stream +prog3=$cases/stream $fast +wrong_resolve=0"
   "ras_call_return|18|+prog0=$cases/leafcall $fast +need_call_return=300 +need_returns=1000"
   "ras_wrong_path|19|+prog0=$traces/fnptr +prog1=$traces/calls +records=3000 +flush_min=10 +flush_max=40 +need_wrong_calls=50 +need_wrong_returns=20 +need_call_flushes=5 +need_return_flushes=5"

@@ -666,8 +666,9 @@ module tb_top;
             grant_tid_ring[(cycle - back) % Ring] == tid)
           override_killed++;
       end
+      // Past the end of its trace a thread retires nothing, so its credit can run out
       override_cycle[tid] = cycle;
-      override_disturbed[tid] = 0;
+      override_disturbed[tid] = backend.threads[tid].stopped || backend.threads[tid].finished;
     end
 
     if (mon_grant_valid && override_cycle[mon_grant_tid] >= 0) begin
