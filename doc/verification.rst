@@ -366,15 +366,26 @@ compares the suite's MPKI with the reference's.
    * - ``mpki_four_a``, ``_b``, ``_c``
      - A thread's MPKI more than 20% above its single-thread run
 
-A ratio is judged only when the run it is compared with has at least 400
-mispredictions, so that 5% is at least 20 mispredictions. Over several
-seeds the misprediction count of one trace at 20,000 lines moved by less
-than 1% (quicksort, strsearch and crc32 on seeds 1 to 6), so a margin of
-20 mispredictions is outside that noise. Several traces have only a few
-mispredictions with the tagged tables (the ``period`` loops, ``sieve``,
-``pair``, ``matmul`` and ``crc32`` have fewer than 50 in the reference
-run). Their ratio is printed and marked as too few to judge, and they
-count in ``mpki_suite``.
+A ratio is judged only when the run it is compared with has enough
+mispredictions for the margin to lie outside the spread between seeds:
+2,000 for target 2 and 500 for target 3. We ran four traces at 20,000
+lines on seeds 1 to 4 with the tagged tables to measure that spread.
+
+=========  ==============  ======
+Trace      Mispredictions  Spread
+=========  ==============  ======
+quicksort  5,869 to 5,921  0.9%
+strsearch  3,490 to 3,520  0.9%
+ackermann  2,602 to 2,650  1.8%
+interp     428 to 478      11%
+=========  ==============  ======
+
+Above 2,000 mispredictions the spread stays below 2%, so a 5% margin is
+outside it, and at about 450 a 20% margin is still twice the spread.
+Most traces have only a few mispredictions with the tagged tables (the
+``period`` loops, ``sieve``, ``pair``, ``matmul`` and ``crc32`` have fewer
+than 50 in the reference run). Their ratio is printed and marked as too
+few to judge, and they count in ``mpki_suite``, which is always judged.
 
 Bound checkers
 --------------

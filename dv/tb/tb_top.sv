@@ -1422,20 +1422,20 @@ module tb_top;
       $display("mpki t%0d %s %0.4f %0d %0d", t, backend.threads[t].workload.short_name(), mpki,
                counter_value[3*t+2], counter_value[3*t]);
       if ($value$plusargs($sformatf("mpki_ref%0d=%%f", t), reference))
-        judge_mpki(t, "target2", "reference", reference, 1.05, plusarg_int($sformatf("mpki_ref_misp%0d", t), 0));
+        judge_mpki(t, "target2", "reference", reference, 1.05, 2000,
+                   plusarg_int($sformatf("mpki_ref_misp%0d", t), 0));
       if ($value$plusargs($sformatf("mpki_alone%0d=%%f", t), reference))
-        judge_mpki(t, "target3", "alone", reference, 1.2, plusarg_int($sformatf("mpki_alone_misp%0d", t), 0));
+        judge_mpki(t, "target3", "alone", reference, 1.2, 500,
+                   plusarg_int($sformatf("mpki_alone_misp%0d", t), 0));
     end
   endfunction
 
-  // A ratio is judged only when the run it is compared with saw enough mispredictions,
-  // because a few mispredictions more or less move a small count by more than the margin
-  localparam int MinMispredictions = 400;
-
+  // A ratio is judged only when the run it is compared with saw enough mispredictions for
+  // the margin to lie outside the spread between seeds
   function automatic void judge_mpki(int tid, string target, string against, real reference,
-                                     real limit, int reference_misp);
+                                     real limit, int min_misp, int reference_misp);
     real   mpki = thread_mpki(tid);
-    bit    judged = reference_misp >= MinMispredictions;
+    bit    judged = reference_misp >= min_misp;
     string note = judged ? "" : " (too few to judge)";
     $display("%s %s mpki=%0.4f %s=%0.4f ratio=%0.4f mispredictions=%0d/%0d%s", target,
              backend.threads[tid].workload.short_name(), mpki, against, reference,
