@@ -33,7 +33,7 @@ if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --top-module tb_top -Mdir "$build/obj" -o Vtb_top "${coverage[@]}" \
     -CFLAGS "-O2 -I$root/dv/model" \
     -f rtl/hc_bpu.f "${checkers[@]}" dv/tb/hc_tb_pkg.sv dv/tb/tb_top.sv $model_sources \
-    dv/tb/hc_tb_dpi.cc >"$logs/build.log" 2>&1; then
+    >"$logs/build.log" 2>&1; then
   grep -m 20 -E "%Error|error:" "$logs/build.log"
   echo "build failed, see $logs/build.log"
   echo "0 passed, 1 failed"
