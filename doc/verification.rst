@@ -260,8 +260,10 @@ first one whose length is at least ``P``. The patterns are ``period4``,
 ``period10``, ``period50`` and ``period250`` from ``gen_cases.py``. Each
 runs on all four threads, so that four allocation chains climb the
 tables independently. Provider counts come from the model
-(``hcm_provider_count``, the retired conditional slots whose provider
-was each table, 0 for the bimodal base).
+(``hcm_provider_count``, the conditional slots trained at retire whose
+provider was each table, 0 for the bimodal base). The testbench also
+prints the blocks in s2 by provider, taken from ``tage_hit_s2``, which
+include wrong-path and killed blocks.
 
 .. list-table::
    :header-rows: 1
@@ -284,7 +286,9 @@ was each table, 0 for the bimodal base).
        override in cycle ``x`` of a block granted in ``x-3`` the thread's
        grants of ``x-1`` and ``x-2`` are killed, and the thread must be
        granted again in ``x`` unless a flush or an empty grant cycle
-       intervenes. The histogram of the next grant is printed
+       intervenes. Overrides after the thread reached the end of its trace
+       are not judged, because it then retires nothing and its credit can
+       run out. The histogram of the next grant is printed
      - Target 1, override cost
    * - ``write_wait``
      - ``alternate`` alone: a loop inside one window whose inner branch
@@ -309,14 +313,16 @@ was each table, 0 for the bimodal base).
        allocations into a row that the other thread read within 16 cycles
      - Corner case, a tight loop and a cross-thread allocation on one row
    * - ``oldest_flush``
-     - At least 20 flushes of a thread's oldest block presented in the
-       cycle of, or the cycle after, the enqueue of the packet of the block
-       before it
+     - Four threads with fast retire. At least 20 flushes of a thread's
+       oldest block presented in the cycle of, or the cycle after, the
+       enqueue of the packet of the block before it
      - Corner case, a flush of the oldest block while its table set is
        being written
    * - ``throughput_hotloop``
      - Four threads on ``hotloop``, the ``throughput`` measurement on a
-       one-window loop. ``DROPPED`` is printed
+       one-window loop, over 2,400 cycles after 2,800 cycles of warm-up, by
+       when every thread has pushed more than 640 history bits.
+       ``DROPPED`` is printed
      - Target 1
    * - ``repair_others``
      - Four threads with fast retire. No flush processing cycle may pass
