@@ -260,8 +260,10 @@ first one whose length is at least ``P``. The patterns are ``period4``,
 ``period10``, ``period50`` and ``period250`` from ``gen_cases.py``. Each
 runs on all four threads, so that four allocation chains climb the
 tables independently. Provider counts come from the model
-(``hcm_provider_count``, the retired conditional slots whose provider
-was each table, 0 for the bimodal base).
+(``hcm_provider_count``, the conditional slots trained at retire whose
+provider was each table, 0 for the bimodal base). The testbench also
+prints the blocks in s2 by provider, taken from ``tage_hit_s2``, which
+include wrong-path and killed blocks.
 
 .. list-table::
    :header-rows: 1
@@ -284,7 +286,9 @@ was each table, 0 for the bimodal base).
        override in cycle ``x`` of a block granted in ``x-3`` the thread's
        grants of ``x-1`` and ``x-2`` are killed, and the thread must be
        granted again in ``x`` unless a flush or an empty grant cycle
-       intervenes. The histogram of the next grant is printed
+       intervenes. Overrides after the thread reached the end of its trace
+       are not judged, because it then retires nothing and its credit can
+       run out. The histogram of the next grant is printed
      - Target 1, override cost
    * - ``write_wait``
      - ``alternate`` alone: a loop inside one window whose inner branch
@@ -309,14 +313,16 @@ was each table, 0 for the bimodal base).
        allocations into a row that the other thread read within 16 cycles
      - Corner case, a tight loop and a cross-thread allocation on one row
    * - ``oldest_flush``
-     - At least 20 flushes of a thread's oldest block presented in the
-       cycle of, or the cycle after, the enqueue of the packet of the block
-       before it
+     - Four threads with fast retire. At least 20 flushes of a thread's
+       oldest block presented in the cycle of, or the cycle after, the
+       enqueue of the packet of the block before it
      - Corner case, a flush of the oldest block while its table set is
        being written
    * - ``throughput_hotloop``
      - Four threads on ``hotloop``, the ``throughput`` measurement on a
-       one-window loop. ``DROPPED`` is printed
+       one-window loop, over 2,400 cycles after 2,800 cycles of warm-up, by
+       when every thread has pushed more than 640 history bits.
+       ``DROPPED`` is printed
      - Target 1
    * - ``repair_others``
      - Four threads with fast retire. No flush processing cycle may pass
@@ -335,9 +341,11 @@ was each table, 0 for the bimodal base).
        again. Bit-exact against the model
      - S4
 
-``flush_grant`` (a flush and a grant of one thread in one cycle) and
-``repair_latency`` (the next grant two cycles after every flush) run
-with the tagged tables as they are.
+``flush_grant`` (a flush and a grant of one thread in one cycle) runs
+with the tagged tables as it is. ``repair_latency`` requires the next
+grant of a thread running alone exactly two cycles after each of at
+least 100 flushes. It runs ``strsearch`` (4,000 lines, about 1,000
+flushes), because ``period4`` now mispredicts only about ten times.
 
 Targets 2 and 3
 ~~~~~~~~~~~~~~~
@@ -364,15 +372,26 @@ compares the suite's MPKI with the reference's.
    * - ``mpki_four_a``, ``_b``, ``_c``
      - A thread's MPKI more than 20% above its single-thread run
 
-A ratio is judged only when the run it is compared with has at least 400
-mispredictions, so that 5% is at least 20 mispredictions. Over several
-seeds the misprediction count of one trace at 20,000 lines moved by less
-than 1% (quicksort, strsearch and crc32 on seeds 1 to 6), so a margin of
-20 mispredictions is outside that noise. Several traces have only a few
-mispredictions with the tagged tables (the ``period`` loops, ``sieve``,
-``pair``, ``matmul`` and ``crc32`` have fewer than 50 in the reference
-run). Their ratio is printed and marked as too few to judge, and they
-count in ``mpki_suite``.
+A ratio is judged only when the run it is compared with has enough
+mispredictions for the margin to lie outside the spread between seeds:
+2,000 for target 2 and 500 for target 3. We ran four traces at 20,000
+lines on seeds 1 to 4 with the tagged tables to measure that spread.
+
+=========  ==============  ======
+Trace      Mispredictions  Spread
+=========  ==============  ======
+quicksort  5,869 to 5,921  0.9%
+strsearch  3,490 to 3,520  0.9%
+ackermann  2,602 to 2,650  1.8%
+interp     428 to 478      11%
+=========  ==============  ======
+
+Above 2,000 mispredictions the spread stays below 2%, so a 5% margin is
+outside it, and at about 450 a 20% margin is still twice the spread.
+Most traces have only a few mispredictions with the tagged tables (the
+``period`` loops, ``sieve``, ``pair``, ``matmul`` and ``crc32`` have fewer
+than 50 in the reference run). Their ratio is printed and marked as too
+few to judge, and they count in ``mpki_suite``, which is always judged.
 
 Bound checkers
 --------------
