@@ -252,18 +252,36 @@ if echo mpki_suite | grep -q -E "$filter"; then
   fi
 fi
 
+# Known failures: a failing test listed there is reported with its reason and
+# does not fail the run. A listed test that passes is reported too.
+known_list=$root/dv/tests/known_failures.txt
+known_reason() {
+  [ -f "$known_list" ] && awk -v n="$1" '$1 == n { $1 = ""; sub(/^ /, ""); print; exit }' "$known_list"
+}
+
 passed=0
 failed=0
+known=0
 for entry in "${selected[@]}"; do
   name=${entry%%|*}
-  if [ -f "$logs/$name.result" ]; then
+  reason=$(known_reason "$name")
+  if [ -f "$logs/$name.result" ] && grep -q "^PASS" "$logs/$name.result"; then
     cat "$logs/$name.result"
-    grep -q "^PASS" "$logs/$name.result" && passed=$((passed + 1)) || failed=$((failed + 1))
+    [ -n "$reason" ] && printf "     %-22s listed as a known failure but passed\n" "$name"
+    passed=$((passed + 1))
+  elif [ -n "$reason" ]; then
+    [ -f "$logs/$name.result" ] && sed 's/^FAIL/KNOWN/' "$logs/$name.result" || printf "KNOWN %-22s no result\n" "$name"
+    printf "     %-22s known issue: %s\n" "$name" "$reason"
+    known=$((known + 1))
   else
-    printf "FAIL %-22s no result\n" "$name"
+    if [ -f "$logs/$name.result" ]; then
+      cat "$logs/$name.result"
+    else
+      printf "FAIL %-22s no result\n" "$name"
+    fi
     failed=$((failed + 1))
   fi
 done
 
-echo "$passed passed, $failed failed"
+echo "$passed passed, $failed failed, $known known failures"
 [ $failed -eq 0 ]
