@@ -696,10 +696,14 @@ advance.
 
 A packet holds at most one write per tagged table, at row
 ``idx_i[10:1]`` in the half that ``idx_i[0]`` selects. The write is
-masked to the fields that changed (each counter, ``u``), and an
-allocation writes all 22 bits of the entry. A table whose base entry
-did not change gets no write. The record pushed for it is the base
-entry with the written fields replaced.
+masked to the fields whose final value differs from the base entry
+(each counter, ``u``), so a counter that slot 0 raised and slot 1
+lowered is not written. An allocation always writes all 22 bits of the
+entry, even when they equal the base entry. Any other table whose base
+entry did not change gets no write. The record pushed for a table is
+the base entry with the written fields replaced. The use-alternate
+counter steps only under the condition of step 1 that the provider and
+alternate directions differ.
 
 Write buffer (tagged tables)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
