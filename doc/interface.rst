@@ -187,8 +187,8 @@ Offset        Name                 Type  Reset        Fields
 
 Every counter is 64 bits wide. Unused bits read as zero and ignore
 writes. When an error sets a ``STATUS`` bit in the cycle of a W1C write
-to it, the bit stays set. ``OVERRIDES`` stays at zero in this release,
-which has no TAGE override. Byte strobes apply to every
+to it, the bit stays set. ``OVERRIDES`` counts the blocks overridden in
+s3 (spec, Tagged tables). Byte strobes apply to every
 writable field. ``STATUS.SWEEP_BUSY`` is set for the whole
 initialization sweep.
 

@@ -71,9 +71,14 @@ s1     g+1     Tag and thread compare, slot order, directions, end offset
                and next PC (the fast prediction). The next PC returns to
                the s0 mux, so the same thread can be granted in ``g+1``.
                The thread's history buffer and path history take the
-               block's bits at the end of the cycle.
-s2     g+2     Final prediction (equal to the fast one in this release).
+               block's bits at the end of the cycle. The tagged tables
+               are read at hashes of the block's PC, thread, path and
+               folded histories.
+s2     g+2     Tag compare, provider and alternate, final directions and the
+               final block. An override is registered at the end of s2.
 s3     g+3     The block is written into the FTQ at the end of the cycle.
+               An overridden block kills its thread's blocks in s1 and s2
+               and redirects the thread.
 =====  ======  ==============================================================
 
 A taken branch that hits in the BTB therefore costs no bubble. The s1 to
