@@ -208,8 +208,8 @@ module fv_ghr (
   // Checker and DUT agree on the refold
   always_comb begin
     if (rst_n) begin
-      assert (u_ghr.refold_valid == repaired_q);
-      if (repaired_q) assert (u_ghr.refold_tid == repaired_tid_q);
+      assert (u_ghr.refold_valid == (repaired_q && !restarted_q));
+      if (u_ghr.refold_valid) assert (u_ghr.refold_tid == repaired_tid_q);
     end
   end
 

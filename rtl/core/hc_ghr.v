@@ -53,9 +53,10 @@ module hc_ghr (
 
   `include "hc_params.vh"
 
-  // Smaller sizes are for proofs. HIST_BITS must be a power of two and every
-  // length between 2 and HIST_BITS - 4, because an override relies on the
-  // window below the restored head being untouched by the two blocks behind.
+  // Smaller sizes are for proofs. HIST_BITS must be a power of two and the
+  // lengths must rise, each between 4 and HIST_BITS - 4, because an override
+  // relies on the window below the restored head being untouched by the two
+  // blocks behind.
   parameter integer HIST_BITS = HC_GHR_BITS;
   parameter integer LEN_1 = HC_HIST_LEN_1;
   parameter integer LEN_2 = HC_HIST_LEN_2;
@@ -226,34 +227,54 @@ module hc_ghr (
                                        ovr_path_s3;
 
   // Refold after a repair
+  // We take the newest-first view of the repaired buffer in the repair cycle
+  // and register it, and the XOR trees run in the next cycle. With the thread
+  // mux, the rotate and the trees in one cycle the path had no margin at the
+  // slow corner. A restart needs no refold, its folds are cleared already.
   reg refold_valid;
   reg [1:0] refold_tid;
-  reg [HIST_BITS-1:0] recent;
+  reg [HIST_BITS-1:0] rotated;
+  reg [LEN_7-1:0] recent_next;
+  reg [LEN_7-1:0] recent;
   wire [HC_FOLDS_W-1:0] refold_folds;
+
+  wire [HIST_BITS-1:0] buffer_repair = buffer[repair_tid];
+  wire [INDEX_W-1:0] head_repair = repair_head[INDEX_W-1:0];
+
+  // Old bits below the restored head, newest first: the bit-reversed buffer
+  // rotated left by the head
+  integer b;
+  integer stage;
+  always @(*) begin
+    for (b = 0; b < HIST_BITS; b = b + 1) rotated[b] = buffer_repair[HIST_BITS-1-b];
+    for (stage = 0; stage < INDEX_W; stage = stage + 1) begin
+      if (head_repair[stage])
+        rotated = (rotated << (1 << stage)) | (rotated >> (HIST_BITS - (1 << stage)));
+    end
+  end
+
+  // Repair bits in front, the last pushed at bit 0
+  always @(*) begin
+    case (repair_count)
+      2'd1: recent_next = {rotated[LEN_7-2:0], repair_bits[0]};
+      2'd2: recent_next = {rotated[LEN_7-3:0], repair_bits[0], repair_bits[1]};
+      2'd3: recent_next = {rotated[LEN_7-4:0], repair_bits[0], repair_bits[1], repair_bits[2]};
+      default: recent_next = rotated[LEN_7-1:0];
+    endcase
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       refold_valid <= 1'b0;
       refold_tid   <= 2'd0;
     end else begin
-      refold_valid <= repair_valid;
+      refold_valid <= repair_valid && !repair_restart;
       refold_tid   <= repair_tid;
     end
   end
 
-  wire [HIST_BITS-1:0] buffer_refold = buffer[refold_tid];
-  wire [INDEX_W-1:0] head_refold = head[refold_tid][INDEX_W-1:0];
-
-  // Newest bit first: recent[j] = ghist[head-1-j], the bit-reversed buffer
-  // rotated left by head.
-  integer b;
-  integer stage;
-  always @(*) begin
-    for (b = 0; b < HIST_BITS; b = b + 1) recent[b] = buffer_refold[HIST_BITS-1-b];
-    for (stage = 0; stage < INDEX_W; stage = stage + 1) begin
-      if (head_refold[stage])
-        recent = (recent << (1 << stage)) | (recent >> (HIST_BITS - (1 << stage)));
-    end
+  always @(posedge clk) begin
+    if (repair_valid) recent <= recent_next;
   end
 
   generate
