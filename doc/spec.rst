@@ -561,10 +561,14 @@ without reading the buffer.
 Every fold equals a fresh fold of its thread's history at the start of
 every cycle, except in the cycle after a flush repair of the thread. A
 flush presented in ``c`` restores ``head`` and pushes the corrected bits
-in its processing cycle ``c+1``. In ``c+2`` all 21 folds of the thread
-are recomputed from the buffer (rotate at ``head``, then fixed XOR
-trees), so the block granted in ``c+2`` hashes with repaired folds in
-its s1. A restart flush clears the folds with the buffer.
+in its processing cycle ``c+1``. In the same cycle the newest 640 bits
+of the repaired history (the buffer rotated at the restored ``head``,
+with the repair's own bits in front) are registered, and in ``c+2``
+fixed XOR trees recompute all 21 folds of the thread from them, so the
+block granted in ``c+2`` hashes with repaired folds in its s1. We split
+the refold this way because the thread mux, the 1,024-bit rotate and
+the XOR trees do not fit one cycle together. A restart flush clears the
+folds with the buffer.
 
 Hashes and read (s1)
 ~~~~~~~~~~~~~~~~~~~~
