@@ -21,6 +21,11 @@ module hc_chk_folds #(
     input logic [1:0] repair_tid,
     input logic [1:0] repair_kind,
 
+    input logic       valid_s1,
+    input logic [1:0] tid_s1,
+    input logic       ovr_valid_s3,
+    input logic [1:0] ovr_tid_s3,
+
     input logic [3:0][HIST_BITS-1:0] history,
     input logic [3:0][$clog2(HIST_BITS)-1:0] head,
     input logic [3:0][76:0] fold_idx,
@@ -90,6 +95,12 @@ module hc_chk_folds #(
       end
 
       wire checked = active && !repaired;
+
+      // The refold overwrites the folds, so nothing else may move them in that cycle
+      fold_refold_quiet :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        repaired |-> !(valid_s1 && tid_s1 == t) && !(ovr_valid_s3 && ovr_tid_s3 == t))
+      else $error("%m: thread %0d pushed or overridden in its refold cycle", t);
 
       always_ff @(posedge clk) begin
         if (rst_n && checked) begin
