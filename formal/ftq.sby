@@ -1,19 +1,23 @@
 [tasks]
-bmc
-cover
+prove_two two
+prove_four four
+cover_two two
 
 [options]
-bmc: mode bmc
-bmc: depth 12
-cover: mode cover
-cover: depth 10
 timeout 1800
+prove_two: mode prove
+prove_two: depth 4
+prove_four: mode prove
+prove_four: depth 4
+cover_two: mode cover
+cover_two: depth 30
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -I . hc_ram_1r1w.sv hc_ftq_first_free.v hc_ftq_fetch.v hc_ftq.v fv_ftq.sv --top fv_ftq
+two: read_slang -I . hc_ram_1r1w.sv hc_ftq_first_free.v hc_ftq_fetch.v hc_ftq.v fv_ftq.sv --top fv_ftq
+four: read_slang -I . hc_ram_1r1w.sv hc_ftq_first_free.v hc_ftq_fetch.v hc_ftq.v fv_ftq.sv --top fv_ftq -G THREADS=4 -G TID_W=2 -G RESERVED=1
 prep -top fv_ftq
 
 [files]

@@ -4,81 +4,88 @@
 // the rings round robin through the payload RAM. Resolve, flush and retire are
 // applied in the cycle after the port, in that order, and a flush finds the
 // younger entries by comparing every entry's ring position with the flushed one.
-module hc_ftq (
+module hc_ftq #(
+    parameter integer ENTRIES    = 64,
+    parameter integer IDX_W      = 6,
+    parameter integer THREADS    = 4,
+    parameter integer TID_W      = 2,
+    parameter integer THREAD_MAX = 32,
+    parameter integer CNT_W      = 7
+) (
     input wire clk,
     input wire rst_n,       // synchronized internal reset
     input wire port_enable, // bpu_ready: port inputs are ignored while low
 
     // s3 allocation; handle is the lowest free entry, valid in the same cycle
-    input  wire         alloc_valid_s3,
-    input  wire [  1:0] alloc_tid_s3,
-    input  wire [116:0] alloc_payload_s3,
-    input  wire [143:0] alloc_ckpt_s3,
-    input  wire [475:0] alloc_snap_s3,
-    output wire [  5:0] alloc_handle_s3,
+    input  wire             alloc_valid_s3,
+    input  wire [TID_W-1:0] alloc_tid_s3,
+    input  wire [    116:0] alloc_payload_s3,
+    input  wire [    143:0] alloc_ckpt_s3,
+    input  wire [    475:0] alloc_snap_s3,
+    output wire [IDX_W-1:0] alloc_handle_s3,
 
     // entries held per thread, registered, for the arbiter's credit
-    output wire [4*7-1:0] thread_entries,
+    output wire [THREADS*CNT_W-1:0] thread_entries,
 
     // fetch-target port
-    output wire        ft_valid,
-    input  wire        ft_ready,
-    input  wire [ 3:0] ft_hold,
-    output wire [ 1:0] ft_tid,
-    output wire [ 5:0] ft_handle,
-    output wire [47:0] ft_start_pc,
-    output wire [ 3:0] ft_end_offset,
-    output wire        ft_taken,
-    output wire [47:0] ft_next_pc,
-    output wire [ 1:0] ft_slot_valid,
-    output wire [ 7:0] ft_slot_offset,
-    output wire [ 5:0] ft_slot_type,
-    output wire [ 1:0] ft_slot_taken,
+    output wire               ft_valid,
+    input  wire               ft_ready,
+    input  wire [THREADS-1:0] ft_hold,
+    output wire [  TID_W-1:0] ft_tid,
+    output wire [  IDX_W-1:0] ft_handle,
+    output wire [       47:0] ft_start_pc,
+    output wire [        3:0] ft_end_offset,
+    output wire               ft_taken,
+    output wire [       47:0] ft_next_pc,
+    output wire [        1:0] ft_slot_valid,
+    output wire [        7:0] ft_slot_offset,
+    output wire [        5:0] ft_slot_type,
+    output wire [        1:0] ft_slot_taken,
 
     // resolve, flush and retire ports, raw
-    input wire        rs_valid,
-    input wire [ 1:0] rs_tid,
-    input wire [ 5:0] rs_handle,
-    input wire [ 3:0] rs_offset,
-    input wire        rs_taken,
-    input wire        fl_valid,
-    input wire [ 1:0] fl_tid,
-    input wire [ 1:0] fl_kind,
-    input wire [ 5:0] fl_handle,
-    input wire [ 3:0] fl_offset,
-    input wire [ 2:0] fl_type,
-    input wire        fl_rvc,
-    input wire        fl_taken,
-    input wire [47:0] fl_pc,
-    input wire        rt_valid,
-    input wire [ 1:0] rt_tid,
-    input wire [ 5:0] rt_handle,
-    input wire [ 4:0] rt_count,
+    input wire             rs_valid,
+    input wire [TID_W-1:0] rs_tid,
+    input wire [IDX_W-1:0] rs_handle,
+    input wire [      3:0] rs_offset,
+    input wire             rs_taken,
+    input wire             fl_valid,
+    input wire [TID_W-1:0] fl_tid,
+    input wire [      1:0] fl_kind,
+    input wire [IDX_W-1:0] fl_handle,
+    input wire [      3:0] fl_offset,
+    input wire [      2:0] fl_type,
+    input wire             fl_rvc,
+    input wire             fl_taken,
+    input wire [     47:0] fl_pc,
+    input wire             rt_valid,
+    input wire [TID_W-1:0] rt_tid,
+    input wire [IDX_W-1:0] rt_handle,
+    input wire [      4:0] rt_count,
 
     // repair, in the flush processing cycle (port cycle + 1), only for a flush without error
-    output wire         repair_valid,
-    output wire [  1:0] repair_tid,
-    output wire [  1:0] repair_kind,
-    output wire [  3:0] repair_offset,
-    output wire [  2:0] repair_type,
-    output wire         repair_rvc,
-    output wire         repair_taken,
-    output wire [ 47:0] repair_pc,
-    output wire [143:0] repair_ckpt,
+    output wire             repair_valid,
+    output wire [TID_W-1:0] repair_tid,
+    output wire [      1:0] repair_kind,
+    output wire [      3:0] repair_offset,
+    output wire [      2:0] repair_type,
+    output wire             repair_rvc,
+    output wire             repair_taken,
+    output wire [     47:0] repair_pc,
+    output wire [    143:0] repair_ckpt,
 
     // training, in u2 (retire port cycle + 2)
-    output wire         train_valid_u2,
-    output wire [  1:0] train_tid_u2,
-    output wire [  5:0] train_handle_u2,
-    output wire [  4:0] train_count_u2,
-    output wire [475:0] train_snap_u2,
-    output wire [  1:0] train_resolved_u2,
-    output wire [  1:0] train_taken_u2,
-    output wire         train_cut_valid_u2,
-    output wire [  3:0] train_cut_offset_u2,
-    output wire         train_cut_incl_u2,
-    output wire         train_rec_valid_u2,
-    output wire [ 57:0] train_rec_u2,
+    output wire             train_valid_u2,
+    output wire [TID_W-1:0] train_tid_u2,
+    output wire [IDX_W-1:0] train_handle_u2,
+    output wire [      4:0] train_count_u2,
+    output wire [    475:0] train_snap_u2,
+    output wire [      1:0] train_resolved_u2,
+    output wire [      1:0] train_taken_u2,
+    output wire             train_cut_valid_u2,
+    output wire [      3:0] train_cut_offset_u2,
+    output wire             train_cut_incl_u2,
+    output wire             train_rec_valid_u2,
+    output wire [     57:0] train_rec_u2,
 
     // protocol errors, in the processing cycle
     output wire       err_handle_set,
@@ -91,9 +98,8 @@ module hc_ftq (
   `include "hc_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer ENTRIES = HC_FTQ_ENTRIES;
-  localparam integer IDX_W = HC_FTQ_IDX_W;
-  localparam integer POS_W = 5;  // ring position, 2**POS_W = HC_FTQ_THREAD_MAX
+  // Ring positions, THREAD_MAX is a power of two
+  localparam integer POS_W = $clog2(THREAD_MAX);
   localparam integer PTR_W = POS_W + 1;
   localparam integer SLOT_OFF_W = HC_SLOTS * HC_OFFSET_W;
 
@@ -102,12 +108,12 @@ module hc_ftq (
 
   // Port transactions, applied in u1
   reg                       rs_valid_u1;
-  reg [       HC_TID_W-1:0] rs_tid_u1;
+  reg [          TID_W-1:0] rs_tid_u1;
   reg [          IDX_W-1:0] rs_handle_u1;
   reg [    HC_OFFSET_W-1:0] rs_offset_u1;
   reg                       rs_taken_u1;
   reg                       fl_valid_u1;
-  reg [       HC_TID_W-1:0] fl_tid_u1;
+  reg [          TID_W-1:0] fl_tid_u1;
   reg [HC_FLUSH_KIND_W-1:0] fl_kind_u1;
   reg [          IDX_W-1:0] fl_handle_u1;
   reg [    HC_OFFSET_W-1:0] fl_offset_u1;
@@ -116,21 +122,21 @@ module hc_ftq (
   reg                       fl_taken_u1;
   reg [     HC_VADDR_W-1:0] fl_pc_u1;
   reg                       rt_valid_u1;
-  reg [       HC_TID_W-1:0] rt_tid_u1;
+  reg [          TID_W-1:0] rt_tid_u1;
   reg [          IDX_W-1:0] rt_handle_u1;
   reg [HC_RETIRE_CNT_W-1:0] rt_count_u1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rs_valid_u1  <= 1'b0;
-      rs_tid_u1    <= {HC_TID_W{1'b0}};
+      rs_tid_u1    <= {TID_W{1'b0}};
       rs_handle_u1 <= {IDX_W{1'b0}};
       fl_valid_u1  <= 1'b0;
-      fl_tid_u1    <= {HC_TID_W{1'b0}};
+      fl_tid_u1    <= {TID_W{1'b0}};
       fl_kind_u1   <= {HC_FLUSH_KIND_W{1'b0}};
       fl_handle_u1 <= {IDX_W{1'b0}};
       rt_valid_u1  <= 1'b0;
-      rt_tid_u1    <= {HC_TID_W{1'b0}};
+      rt_tid_u1    <= {TID_W{1'b0}};
       rt_handle_u1 <= {IDX_W{1'b0}};
     end else begin
       rs_valid_u1  <= rs_valid & port_enable;
@@ -160,12 +166,12 @@ module hc_ftq (
   // Entry and thread state, packed for indexing
   reg  [            ENTRIES-1:0] free_q;
   wire [            ENTRIES-1:0] entry_valid = ~free_q;
-  wire [   ENTRIES*HC_TID_W-1:0] entry_tid;
+  wire [      ENTRIES*TID_W-1:0] entry_tid;
   wire [            ENTRIES-1:0] entry_fetched;
   wire [      ENTRIES*POS_W-1:0] entry_pos;
   wire [            ENTRIES-1:0] entry_discard_u1;
-  wire [   HC_THREADS*PTR_W-1:0] thread_head;
-  wire [   HC_THREADS*PTR_W-1:0] thread_tail;
+  wire [      THREADS*PTR_W-1:0] thread_head;
+  wire [      THREADS*PTR_W-1:0] thread_tail;
 
   // Values after this cycle's resolve and flush, for training
   wire [   ENTRIES*HC_SLOTS-1:0] entry_resolved_next;
@@ -179,7 +185,10 @@ module hc_ftq (
   wire                           free_any;
   wire [              IDX_W-1:0] free_index;
 
-  hc_ftq_first_free u_first_free (
+  hc_ftq_first_free #(
+      .ENTRIES(ENTRIES),
+      .IDX_W  (IDX_W)
+  ) u_first_free (
       .free (free_q),
       .any  (free_any),
       .index(free_index)
@@ -193,11 +202,11 @@ module hc_ftq (
 
   // Liveness of each transaction
   wire rs_live_u1 = entry_valid[rs_handle_u1] & entry_fetched[rs_handle_u1] &
-                    (entry_tid[rs_handle_u1*HC_TID_W+:HC_TID_W] == rs_tid_u1);
+                    (entry_tid[rs_handle_u1*TID_W+:TID_W] == rs_tid_u1);
   wire fl_live_u1 = entry_valid[fl_handle_u1] & entry_fetched[fl_handle_u1] &
-                    (entry_tid[fl_handle_u1*HC_TID_W+:HC_TID_W] == fl_tid_u1);
+                    (entry_tid[fl_handle_u1*TID_W+:TID_W] == fl_tid_u1);
   wire rt_held_u1 = entry_valid[rt_handle_u1] & entry_fetched[rt_handle_u1] &
-                    (entry_tid[rt_handle_u1*HC_TID_W+:HC_TID_W] == rt_tid_u1);
+                    (entry_tid[rt_handle_u1*TID_W+:TID_W] == rt_tid_u1);
 
   wire fl_restart_u1 = fl_kind_u1 == HC_FLUSH_RESTART;
   wire fl_incl_u1 = fl_kind_u1 != HC_FLUSH_REPLAY;
@@ -234,17 +243,21 @@ module hc_ftq (
   assign err_count = {1'b0, rs_err_u1} + {1'b0, fl_err_u1} + {1'b0, rt_err_handle_u1 | rt_err_order_u1};
 
   // Fetch side
-  wire                        fetch_read_f0;
-  wire [           IDX_W-1:0] fetch_handle_f0;
-  wire [    HC_PAYLOAD_W-1:0] payload_f1;
-  wire                        ft_xfer;
-  wire [      HC_THREADS-1:0] fetch_now_valid;
-  wire [HC_THREADS*IDX_W-1:0] fetch_now_handle;
-  wire [      HC_THREADS-1:0] fetch_after_valid;
-  wire [HC_THREADS*IDX_W-1:0] fetch_after_handle;
-  wire [      HC_THREADS-1:0] flush_hit_u1;
+  wire                     fetch_read_f0;
+  wire [        IDX_W-1:0] fetch_handle_f0;
+  wire [ HC_PAYLOAD_W-1:0] payload_f1;
+  wire                     ft_xfer;
+  wire [      THREADS-1:0] fetch_now_valid;
+  wire [THREADS*IDX_W-1:0] fetch_now_handle;
+  wire [      THREADS-1:0] fetch_after_valid;
+  wire [THREADS*IDX_W-1:0] fetch_after_handle;
+  wire [      THREADS-1:0] flush_hit_u1;
 
-  hc_ftq_fetch u_fetch (
+  hc_ftq_fetch #(
+      .HC_THREADS  (THREADS),
+      .HC_TID_W    (TID_W),
+      .HC_FTQ_IDX_W(IDX_W)
+  ) u_fetch (
       .clk           (clk),
       .rst_n         (rst_n),
       .port_enable   (port_enable),
@@ -274,12 +287,12 @@ module hc_ftq (
 
   // Thread rings
   generate
-    for (t = 0; t < HC_THREADS; t = t + 1) begin : g_thread
+    for (t = 0; t < THREADS; t = t + 1) begin : g_thread
       reg [PTR_W-1:0] head_q;
       reg [PTR_W-1:0] fetch_q;
       reg [PTR_W-1:0] tail_q;
-      reg [HC_FTQ_CNT_W-1:0] count_q;
-      reg [IDX_W-1:0] ring_q[0:HC_FTQ_THREAD_MAX-1];
+      reg [CNT_W-1:0] count_q;
+      reg [IDX_W-1:0] ring_q[0:THREAD_MAX-1];
 
       wire alloc_here = alloc_fire_s3 & (alloc_tid_s3 == t);
       wire flush_here = fl_ok_u1 & (fl_tid_u1 == t);
@@ -291,9 +304,9 @@ module hc_ftq (
       wire [PTR_W-1:0] head_next = head_q + {{(PTR_W - 1) {1'b0}}, retire_here};
       wire [PTR_W-1:0] tail_next = flush_here ? fl_ptr_u1 : tail_q + {{(PTR_W - 1) {1'b0}}, alloc_here};
       wire [PTR_W-1:0] fetch_next = flush_here ? fl_ptr_u1 : fetch_q + {{(PTR_W - 1) {1'b0}}, xfer_here};
-      wire [HC_FTQ_CNT_W-1:0] kept = fl_restart_u1 ? {HC_FTQ_CNT_W{1'b0}} : {{(HC_FTQ_CNT_W - POS_W) {1'b0}}, fl_age_u1} + 1'b1;
-      wire [HC_FTQ_CNT_W-1:0] count_next = (flush_here ? kept : count_q + {{(HC_FTQ_CNT_W - 1) {1'b0}}, alloc_here}) -
-                                           {{(HC_FTQ_CNT_W - 1) {1'b0}}, retire_here};
+      wire [CNT_W-1:0] kept = fl_restart_u1 ? {CNT_W{1'b0}} : {{(CNT_W - POS_W) {1'b0}}, fl_age_u1} + 1'b1;
+      wire [CNT_W-1:0] count_next = (flush_here ? kept : count_q + {{(CNT_W - 1) {1'b0}}, alloc_here}) -
+                                           {{(CNT_W - 1) {1'b0}}, retire_here};
       wire [POS_W-1:0] fetch_after = fetch_q[POS_W-1:0] + 1'b1;
 
       always @(posedge clk or negedge rst_n) begin
@@ -301,7 +314,7 @@ module hc_ftq (
           head_q  <= {PTR_W{1'b0}};
           fetch_q <= {PTR_W{1'b0}};
           tail_q  <= {PTR_W{1'b0}};
-          count_q <= {HC_FTQ_CNT_W{1'b0}};
+          count_q <= {CNT_W{1'b0}};
         end else begin
           head_q  <= head_next;
           fetch_q <= fetch_next;
@@ -316,7 +329,7 @@ module hc_ftq (
 
       assign thread_head[t*PTR_W+:PTR_W] = head_q;
       assign thread_tail[t*PTR_W+:PTR_W] = tail_q;
-      assign thread_entries[t*HC_FTQ_CNT_W+:HC_FTQ_CNT_W] = count_q;
+      assign thread_entries[t*CNT_W+:CNT_W] = count_q;
 
       assign fetch_now_valid[t] = fetch_q != tail_q;
       assign fetch_after_valid[t] = (fetch_q + 1'b1) != tail_q;
@@ -329,7 +342,7 @@ module hc_ftq (
   // Entries
   generate
     for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
-      reg  [   HC_TID_W-1:0] tid_q;
+      reg  [      TID_W-1:0] tid_q;
       reg                    fetched_q;
       reg  [      POS_W-1:0] pos_q;
       reg  [   HC_SLOTS-1:0] slot_valid_q;
@@ -378,7 +391,7 @@ module hc_ftq (
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          tid_q         <= {HC_TID_W{1'b0}};
+          tid_q         <= {TID_W{1'b0}};
           fetched_q     <= 1'b0;
           pos_q         <= {POS_W{1'b0}};
           slot_valid_q  <= {HC_SLOTS{1'b0}};
@@ -410,7 +423,7 @@ module hc_ftq (
         end
       end
 
-      assign entry_tid[e*HC_TID_W+:HC_TID_W] = tid_q;
+      assign entry_tid[e*TID_W+:TID_W] = tid_q;
       assign entry_fetched[e] = fetched_q;
       assign entry_pos[e*POS_W+:POS_W] = pos_q;
     end
@@ -519,7 +532,7 @@ module hc_ftq (
 
   // Training packet
   reg                       train_valid_q;
-  reg [       HC_TID_W-1:0] train_tid_q;
+  reg [          TID_W-1:0] train_tid_q;
   reg [          IDX_W-1:0] train_handle_q;
   reg [HC_RETIRE_CNT_W-1:0] train_count_q;
   reg [       HC_SLOTS-1:0] train_resolved_q;
@@ -532,7 +545,7 @@ module hc_ftq (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       train_valid_q     <= 1'b0;
-      train_tid_q       <= {HC_TID_W{1'b0}};
+      train_tid_q       <= {TID_W{1'b0}};
       train_handle_q    <= {IDX_W{1'b0}};
       train_resolved_q  <= {HC_SLOTS{1'b0}};
       train_cut_valid_q <= 1'b0;

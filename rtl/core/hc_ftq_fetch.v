@@ -1,35 +1,35 @@
 // FTQ fetch side: round-robin thread choice and the presented block
-module hc_ftq_fetch (
+// The parameters keep the names of the include constants that they replace.
+module hc_ftq_fetch #(
+    parameter integer HC_THREADS   = 4,
+    parameter integer HC_TID_W     = 2,
+    parameter integer HC_FTQ_IDX_W = 6
+) (
     input wire clk,
     input wire rst_n,
     input wire port_enable,
 
     // per thread: block at the fetch position and the one after it
-    input wire [ 3:0] now_valid,
-    input wire [23:0] now_handle,
-    input wire [ 3:0] after_valid,
-    input wire [23:0] after_handle,
+    input wire [             HC_THREADS-1:0] now_valid,
+    input wire [HC_THREADS*HC_FTQ_IDX_W-1:0] now_handle,
+    input wire [             HC_THREADS-1:0] after_valid,
+    input wire [HC_THREADS*HC_FTQ_IDX_W-1:0] after_handle,
 
     // threads with a flush applied this cycle
-    input wire [3:0] flush_hit,
+    input wire [HC_THREADS-1:0] flush_hit,
 
-    input wire       ft_ready,
-    input wire [3:0] ft_hold,
+    input wire                  ft_ready,
+    input wire [HC_THREADS-1:0] ft_hold,
 
     // payload read for the next cycle's block
-    output wire       read_valid_f0,
-    output wire [5:0] read_handle_f0,
+    output wire                    read_valid_f0,
+    output wire [HC_FTQ_IDX_W-1:0] read_handle_f0,
 
-    output wire       ft_valid,
-    output wire       ft_xfer,
-    output wire [1:0] ft_tid,
-    output wire [5:0] ft_handle
+    output wire                    ft_valid,
+    output wire                    ft_xfer,
+    output wire [    HC_TID_W-1:0] ft_tid,
+    output wire [HC_FTQ_IDX_W-1:0] ft_handle
 );
-
-  // Shared include, most of which this unit does not use
-  /* verilator lint_off UNUSEDPARAM */
-  `include "hc_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   reg                    pres_valid_f1;
   reg [    HC_TID_W-1:0] pres_tid_f1;
@@ -63,17 +63,19 @@ module hc_ftq_fetch (
   wire [HC_THREADS-1:0] eligible = candidate_valid & ~ft_hold & ~flush_hit & {HC_THREADS{port_enable}};
 
   // Round robin after the last transferred thread
+  // HC_THREADS is a power of two, so the thread number wraps by itself.
   wire [HC_TID_W-1:0] last_tid = ft_xfer ? pres_tid_f1 : last_tid_q;
-  wire [HC_TID_W-1:0] order_1 = last_tid + 2'd1;
-  wire [HC_TID_W-1:0] order_2 = last_tid + 2'd2;
-  wire [HC_TID_W-1:0] order_3 = last_tid + 2'd3;
   reg [HC_TID_W-1:0] pick_tid;
+  reg [HC_TID_W-1:0] order;
+  integer step;
 
   always @* begin
-    if (eligible[order_1]) pick_tid = order_1;
-    else if (eligible[order_2]) pick_tid = order_2;
-    else if (eligible[order_3]) pick_tid = order_3;
-    else pick_tid = last_tid;
+    pick_tid = last_tid;
+    order = last_tid;
+    for (step = HC_THREADS - 1; step > 0; step = step - 1) begin
+      order = last_tid + step[HC_TID_W-1:0];
+      if (eligible[order]) pick_tid = order;
+    end
   end
 
   assign read_valid_f0  = |eligible;
