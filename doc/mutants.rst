@@ -52,66 +52,59 @@ A later draw only adds rows, and never draws a line that already has one.
 Running mutants
 ---------------
 
-``make mutants`` runs the whole table with one job per core and fails
-unless every row ends as killed, equivalent or waived. Set ``MUTANT_JOBS``
-to change the job count. On an 8-core machine it calls::
+``make mutants`` runs the whole table with ``MUTANT_JOBS`` mutants at once
+(the core count by default) and fails unless every row ends as killed,
+equivalent or waived. It calls::
 
    scripts/mutants.py run --jobs 8 --timeout 900
 
 ``--id M007,M012`` runs a few rows. Every test command is first run once on
-an unmutated copy (the baseline). If a baseline fails, the rows under that
-test are marked ``baseline-fail`` and the run fails. Each mutant is then
-copied to ``build/mutants/<id>``, linted with Verilator and run with its
-test from the root of the copy.
-
-By default the copies are taken from the working tree. While other work is
-in progress in the same tree, we copy a commit instead and lay our own
-uncommitted test files over it, for example::
-
-   scripts/mutants.py run --commit HEAD --overlay dv/unit/upd --jobs 8
+an unmutated copy of the working tree (the baseline). If a baseline fails,
+the rows under that test are marked ``baseline-fail`` and the run fails.
+Each mutant is then copied to ``build/mutants/<id>``, linted with Verilator
+and run with its test from the root of the copy. A row is found by its old
+text, and where that text appears more than once, the copy nearest to the
+recorded line is taken.
 
 The Verilator builds in the copies use ``-O0`` for the generated C++,
 passed to Verilator's make through ``MAKEFLAGS``. The unit testbenches
 inline every task into one very large function, and at the default ``-Os``
 the hc_upd testbench alone takes over four minutes to compile. The
 simulations are short, so the unoptimized build is much faster overall.
-``--cxx-opt`` selects another level.
 
 ==============  ==============================================================
 Verdict         Meaning
 ==============  ==============================================================
 killed          The test exited with an error. A cycle watchdog in the testbench
                 counts, because it fails the test.
-equivalent      The test passed, the row is marked equivalent and eqy proved it.
+equivalent      The test passed, the row is marked equivalent and its proof
+                passed (see below).
 waived          The test passed and the row carries a written waiver.
-survived        The test passed with the fault in place.
+survived        The test passed with the fault in place, or a proof did not pass.
 no-build        Lint failed, or the test's build reported the mutated line.
 timeout         The wall-clock limit (``--timeout``) ran out. This is not a kill.
 baseline-fail   The test fails without the fault, so the mutant is not judged.
-gone            The row's line is no longer in the RTL.
+line-gone       The row's old text is no longer in its file.
 ==============  ==============================================================
 
-Verdicts go to ``build/mutants/results.tsv``, which is not committed, and
-``--record`` copies them into the result column below. A row leaves the
-table only when its line is gone from the RTL or it does not build, and
-only with ``--update-table``. A moved line is found again by its text.
+Only the first three pass. A ``line-gone`` row is reported by name and fails
+the run until it is taken out of the table, which is the one edit besides a
+row that does not build that the table allows. Verdicts go to
+``build/mutants/results.tsv``, which is not committed, and ``--record``
+copies them into the result column below.
 
 Survivors
 ---------
 
-A survivor gets a new test, or is shown equivalent to the original. The
+A survivor gets a new test, or is proved equivalent to the original. The
 ``waiver`` column of ``dv/mutants/mutants.tsv`` holds the reason for every
-exception. A reason that begins with ``equivalent`` makes the run prove
-the row with eqy. A reason that begins with ``open`` marks a survivor that
-we believe equivalent but have not proved: the run reports it, does not
-fail on it, and the README lists it as a known issue. Any other reason is
-a waiver, and at most two rows may carry one.
+exception. A reason that begins with ``equivalent`` makes the run prove the
+row. Any other reason is a waiver, and at most two rows may carry one.
 
 The first run of the table started three minutes before the table was
 committed. The committed table is the file that was drawn, unchanged, and
 the verdicts below come from runs after the commit. The first run left 11
-survivors. Their handling is listed
-here.
+survivors, handled as follows.
 
 =====  ========================================================================
 Id     Handling
@@ -119,154 +112,135 @@ Id     Handling
 M019   Killed by the new hc_upd unit test ``equal``. It retires a mispredicted
        taken jump beside a BTB entry whose two slots hold one offset, and
        checks that slot 1 is replaced.
-M009   Waived. The fetch side may start its round robin at any thread after
-       reset, and the testbench predicts only each thread's program order.
-M010   Waived. ``ft_tid`` is undefined while ``ft_valid`` is low.
-       ``pres_tid_f1`` is reloaded on the first clock after reset, while
-       ``pres_valid_f1`` still holds ``ft_valid`` low.
-M001   Proved equivalent with eqy (see below). ``train_cut_valid_q`` is
-       reloaded on the first clock after reset, and until then
-       ``train_valid_u2`` is low.
-M002   Open. ``rec_valid_q`` of a free entry is seen only in a packet with
-       ``train_valid_u2`` low, because allocation clears it. No proof yet.
-M006   Open. The reset value of ``rt_handle_u1`` reaches
-       ``train_handle_u2`` only while ``train_valid_u2`` is low. No proof yet.
-M008   Open. The taken bit of an unresolved slot reaches
-       ``train_taken_u2``, which hc_upd reads only for resolved slots. No
-       proof yet.
-M005   Open. The reset value of ``fl_handle_u1`` is read only under
-       ``fl_valid_u1``, which is low until the first clock after reset. No
-       proof yet.
-M027   Open, although it is equivalent. ``repair_bits[2]`` reaches the
-       history only when the repair count is 3, and the mutated case has a
-       count of 2. No proof yet (see below).
 M028   Killed by the top-level ``apb`` test, which reads a counter's low
        word, writes its high word, reads ``ID`` and then expects the latched
        high word.
 M030   Killed by the top-level ``apb`` test, which writes a counter's high
        word right after reset and reads it back before any low-word read.
+M009   Waived. The fetch side may start its round robin at any thread after
+       reset, and the testbench predicts only each thread's program order.
+M010   Waived. ``ft_tid`` is undefined while ``ft_valid`` is low.
+       ``pres_tid_f1`` is reloaded on the first clock after reset, while
+       ``pres_valid_f1`` still holds ``ft_valid`` low.
+M001   Proved equivalent. ``train_cut_valid_q`` is reloaded on the first clock
+       after reset, and until then ``train_valid_u2`` is low.
+M002   Proved equivalent. ``rec_valid_q`` of an entry is read only while the
+       entry is allocated, and allocation clears it.
+M005   Proved equivalent. The reset of a pure data register.
+       ``fl_handle_u1`` is read only under ``fl_valid_u1``.
+M006   Proved equivalent. The reset of a pure data register.
+       ``rt_handle_u1`` is read only under ``rt_valid_u1``.
+M008   Proved equivalent. The reset of a pure data register. ``taken_q`` of
+       an entry is read only while the entry is allocated, and allocation
+       clears it.
+M027   Proved equivalent. An unreachable case arm of the hc_ghr repair
+       (slot 1 without slot 0), and even there bit 2 of ``repair_bits`` is
+       written to the history only for a repair count of 3, while this arm
+       has a count of 2.
 =====  ========================================================================
 
 Equivalence proofs
 ------------------
 
-A reset value that only ever sits under a low qualifier differs at the
-hc_ftq ports, so we compare the unit through ``dv/mutants/eqy/hc_ftq_masked.v``
-instead. The wrapper gates every field the way its consumers read it and
-packs each port group into one word, with the qualifier inverted in the top
-bit. Without the inversion eqy would cut the design at the qualifier's
-output net and compare the fields against a free qualifier.
+Every proof is a SymbiYosys job in ``dv/mutants/proofs``, one per unit
+(``hc_ftq.sby``, ``hc_ghr.sby``). The script copies the unit, applies the
+fault, renames the module to ``<unit>_mutant`` and runs the job with the
+committed unit beside it. It then runs the same job once for every refuting
+change named in the job's first lines (``# refute: old ==> new``). Each of
+those must end with a counterexample, which shows that the job can fail. A
+proof that ends unknown, times out or does not build leaves the row a
+survivor. To run one row::
+
+   scripts/mutants.py run --id M002
+
+Both copies start from the same power-up contents, because only the
+mutated line differs between them. The reset is a free input from then on,
+so the proofs also cover a reset in mid-traffic.
+
+hc_ftq
+~~~~~~
+
+``fv_ftq_miter.sv`` drives both copies of the full-size unit with the same
+inputs and proves by k-induction (depth 2, smtbmc with bitwuzla) that
+every output agrees whenever its consumer reads it. The RAMs are replaced by
+a model that returns zero, and their pins are compared instead, the read
+and write addresses and the write data only under their enables. A real RAM
+returns the same words to both copies when their enabled accesses agree, and
+no RAM output feeds back into the unit's state, so this is enough.
+
+The outputs are compared as their consumers read them:
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 30 40
+   :widths: 35 25 40
 
-   * - Field
+   * - Outputs
      - Compared only when
      - Consumer
-   * - ``ft_*`` payload, tid and handle
+   * - ``ft_*`` other than ``ft_valid``
      - ``ft_valid``
      - Fetch unit. The fields are undefined while ``ft_valid`` is low.
-   * - ``repair_*`` and ``repair_ckpt``
+   * - ``repair_*`` other than ``repair_valid``
      - ``repair_valid``
-     - hc_arb, hc_tage, hc_ghr and hc_ras act only on ``repair_valid`` with a matching tid.
-   * - ``train_*``
+     - hc_arb, hc_ghr, hc_ras and hc_tage act only on ``repair_valid``.
+   * - ``train_*`` other than ``train_valid_u2``
      - ``train_valid_u2``
-     - hc_upd
-   * - ``train_taken_u2[s]``
-     - ``train_valid_u2`` and ``train_resolved_u2[s]``
-     - hc_upd_pkt reads a slot's taken bit only when that slot trains.
-   * - ``train_cut_offset_u2`` and ``train_cut_incl_u2``
-     - ``train_valid_u2`` and ``train_cut_valid_u2``
-     - hc_upd_pkt ``inside_cut``
-   * - ``train_rec_u2``
-     - ``train_valid_u2`` and ``train_rec_valid_u2``
-     - hc_upd_pkt ``rec_present``
-   * - ``train_handle_u2``
-     - ``train_valid_u2``
-     - Nothing reads it in hc_bpu_top.
-   * - ``alloc_handle_s3``, ``thread_entries`` and ``err_*``
+     - hc_upd reads the packet only under ``train_valid_u2``.
+   * - ``alloc_handle_s3``, ``thread_entries``, ``err_*`` and the three valids
      - always
-     - Compared unmasked.
+     -
 
-The four RAMs are replaced in the proof by ``dv/mutants/eqy/hc_ram_1r1w.v``,
-which zeroes the read address while ``rd_en`` is low and the write address,
-data and mask while ``wr_en`` is low, and leaves the array itself as a black
-box. The real RAM ignores those pins in the same cycles. eqy then compares
-the pins of the array, and both designs read the same words whenever their
-enabled accesses agree.
+The induction needs the following invariant, which the job proves along
+with the outputs. Every register of the two copies agrees, except for
+these:
 
-Each proved row has a harness ``dv/mutants/eqy/<id>.eqy``. Its first lines
-name the top module, the source files and at least one refuting change,
-written as old text ``==>`` new text. The rest is ordinary eqy match,
-partition and strategy sections. The script reads the committed unit as gold
-and the mutated copy as gate, flattens both and runs eqy. It then runs the
-same harness once for every refuting change, and each of those runs must
-fail. A harness that passes a refuting change cannot catch anything, so the
-row stays a survivor. To run one row::
+* ``fl_handle_u1`` and ``rt_handle_u1`` agree only while ``fl_valid_u1``
+  and ``rt_valid_u1`` are set.
+* ``train_tid_q`` to ``train_rec_valid_q`` and ``rec_forward_u2`` agree
+  only while ``train_valid_q`` is set.
+* An entry's ``taken_q`` and ``rec_valid_q`` agree only while the entry is
+  allocated (its ``free_q`` bit is clear).
 
-   scripts/mutants.py prove --id M001
+Undefined constants in the elaborated design are set to zero in both
+copies alike. One job covers M001, M002, M005, M006 and M008. The refuting
+change resets ``fl_valid_u1`` to 1, and the base case rejects it on the
+first clock.
 
-``make mutants`` calls the same code for every surviving row whose reason
-begins with ``equivalent``.
+hc_ghr
+~~~~~~
 
-For M001 the harness leaves ``train_valid_q``, ``train_cut_valid_q`` and
-the nets that carry them unmatched, so both registers fall into the
-``train_view`` partition of gold and of gate. The partition closes by
-temporal induction (eqy's ``sat`` strategy, induction length 2), which is an
-unbounded proof. ``abc pdr`` through eqy's ``sby`` strategy is kept as a
-fallback and is not needed. The refuting change resets ``train_valid_q`` to
-1, and eqy rejects it in the ``train_view`` partitions.
+In hc_ghr the two copies hold the same state whenever they start equal, so
+``hc_ghr.sby`` proves that invariant directly. Every register output of
+both copies is cut into a shared input (``expose -dff -cut``), and the value
+that each register loads becomes an output. A bounded check of two steps
+from a zero power-up then compares every next-state value and every output
+of the two copies for any shared state and any inputs. Passing it means that
+equal states always lead to equal states, which is an unbounded proof of
+equivalence. The history buffers are registers like any other here, so they
+are compared bit for bit although no port reads them.
 
-==========  ========================  ===========  ==========================
-Row         Result                    Wall clock   Refuting change
-==========  ========================  ===========  ==========================
-M001        proved, unbounded         2 min 40 s   ``train_valid_q`` reset 1,
-                                                   rejected in 2 min 25 s
-==========  ========================  ===========  ==========================
-
-The times were measured with ``scripts/mutants.py prove --id M001`` on an
-8-core machine, with eqy running four jobs. The whole command took 5 min 8 s.
-Every hc_ftq proof splits into about 6,500 partitions, and most of the time
-goes into starting one solver per partition.
-
-The other five rows have no passing proof, so they stay survivors and
-``make mutants`` fails on them:
-
-* M002 and M008 need an invariant that spans many cycles. The gold and gate
-  copies of ``rec_valid_q`` (M002) differ only while the entry is free, and
-  those of ``taken_q`` (M008) only while the slot is unresolved. The harness
-  must therefore leave ``free_q`` or ``resolved_q`` of all 64 entries
-  unmatched as well, and ``abc pdr`` has to find the invariant. Neither
-  harness has been written or run.
-* M005 and M006 change a handle register whose readers reach the per-entry
-  state, the thread rings and the RAM pins. Every one of those nets has to be
-  left unmatched up to a qualified point. Neither harness has been written or
-  run.
-* M027 needs the history buffer compared, because nothing reads it at the
-  hc_ghr ports. A run with ``repair_bits`` and ``write_bits`` unmatched, the
-  history kept and eqy's ``sat`` strategy at induction length 2 produced
-  four 1,024-bit partitions of about 3.6 million variables each. They ended
-  unknown after 12 minutes. A proof must split the history into smaller
-  partitions first.
+The refuting change inverts the top bit pushed by the three-bit repair
+(``3'b111``), and the check rejects it at the second step. The job also
+reads the unit's submodules from ``rtl/core``, so it runs unchanged on the
+version of hc_ghr with folded histories.
 
 Results
 -------
 
-The last run of the whole table (``scripts/mutants.py run --jobs 8``, the
-command behind ``make mutants``) took 10 min 18 s with 8 jobs on an
-8-core machine, of which about five minutes are the M001 eqy proof. Row
-M028 was then run again alone, after the ``apb`` test gained its latch
-check.
+The last run of the whole table (``make mutants MUTANT_JOBS=3``) took
+22 min 9 s with three jobs on a shared eight-core machine. Each proof with
+its refuting run took one to two minutes, on top of the row's test.
 
 =============  =====
 Verdict        Rows
 =============  =====
 killed         22
-equivalent     1
+equivalent     6
 waived         2
-open           5
 =============  =====
+
+The proved rows are M001, M002, M005, M006, M008 and M027, and the waived
+rows are M009 and M010.
 
 Mutants
 -------
@@ -300,7 +274,7 @@ Mutants
      - ``rec_valid_q   <= 1'b1;``
      - control
      - ``dv/unit/ftq/run.sh``
-     - open
+     - equivalent
    * - M003
      - rtl/core/hc_ftq.v
      - 139
@@ -324,7 +298,7 @@ Mutants
      - ``fl_handle_u1 <= {IDX_W{1'b1}};``
      - data
      - ``dv/unit/ftq/run.sh``
-     - open
+     - equivalent
    * - M006
      - rtl/core/hc_ftq.v
      - 134
@@ -332,7 +306,7 @@ Mutants
      - ``rt_handle_u1 <= {IDX_W{1'b1}};``
      - data
      - ``dv/unit/ftq/run.sh``
-     - open
+     - equivalent
    * - M007
      - rtl/core/hc_ftq.v
      - 352
@@ -348,7 +322,7 @@ Mutants
      - ``taken_q       <= {HC_SLOTS{1'b1}};``
      - data
      - ``dv/unit/ftq/run.sh``
-     - open
+     - equivalent
    * - M009
      - rtl/core/hc_ftq_fetch.v
      - 87
@@ -500,10 +474,10 @@ Mutants
      - ``repair_bits  = {1'b1, repair_taken, repair_slot_taken[1]};``
      - data
      - ``dv/unit/ghr/run.sh``
-     - open
+     - equivalent
    * - M028
      - rtl/core/hc_regs.v
-     - 224
+     - 221
      - ``end else if (read_done && (|sel_low)) begin``
      - ``end else if (read_done || (|sel_low)) begin``
      - control
