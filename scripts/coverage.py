@@ -50,17 +50,15 @@ def percent(hit, total):
 
 
 def summarize(points):
-    files = collections.defaultdict(lambda: {"lines": {}, "branches": [0, 0], "missed_branches": []})
+    """Per file: covered flag of every statement line, and the branch points with their counts."""
+    files = collections.defaultdict(lambda: ({}, []))
     for (name, line, column, kind, comment, ranges), count in points.items():
-        entry = files[name]
+        lines, branches = files[name]
         if kind in ("line", "branch"):
             for number in statement_lines(ranges):
-                entry["lines"][number] = entry["lines"].get(number, False) or count > 0
+                lines[number] = lines.get(number, False) or count > 0
         if kind == "branch":
-            entry["branches"][0] += count > 0
-            entry["branches"][1] += 1
-            if count == 0:
-                entry["missed_branches"].append((line, column, comment))
+            branches.append((line, column, comment, count))
     return files
 
 
@@ -117,45 +115,30 @@ def main():
 
     points = read_points(MERGED)
     files = summarize(points)
-    if not points or not any(entry["branches"][1] for entry in files.values()):
+    if not any(branches for _, branches in files.values()):
         print(f"no RTL coverage points in {MERGED}")
         return 1
 
-    # Per-file and total figures
-    report = []
+    # Per-file and total figures, then what was missed
     header = f"{'file':32} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6}"
-    report += [header, "-" * len(header)]
+    report = [header, "-" * len(header)]
+    missed = ["", "Uncovered lines and branches"]
     totals = [0, 0, 0, 0]
     for name in sorted(files):
-        entry = files[name]
-        figures = (sum(entry["lines"].values()), len(entry["lines"]), *entry["branches"])
+        lines, branches = files[name]
+        figures = [sum(lines.values()), len(lines), sum(count > 0 for *_, count in branches), len(branches)]
         totals = [a + b for a, b in zip(totals, figures)]
         report.append(f"{name:32} {figures[0]:>6}/{figures[1]:<6} {percent(*figures[0:2]):6.1f} "
                       f"{figures[2]:>6}/{figures[3]:<6} {percent(*figures[2:4]):6.1f}")
-    line_total = percent(totals[0], totals[1])
-    branch_total = percent(totals[2], totals[3])
-    report.append("-" * len(header))
-    report.append(f"{'total':32} {totals[0]:>6}/{totals[1]:<6} {line_total:6.1f} "
-                  f"{totals[2]:>6}/{totals[3]:<6} {branch_total:6.1f}")
-    if line_total < TARGET:
-        problems.append(f"line coverage {line_total:.1f}% is below {TARGET:.0f}%")
-    if branch_total < TARGET:
-        problems.append(f"branch coverage {branch_total:.1f}% is below {TARGET:.0f}%")
-
-    # Uncovered lines and branches
-    report += ["", "Uncovered lines"]
-    for name in sorted(files):
-        missed = sorted(number for number, hit in files[name]["lines"].items() if not hit)
-        if not missed:
-            continue
-        with open(name) as handle:
-            source = handle.read().split("\n")
-        for number in missed:
-            report.append(f"  {name}:{number}: {source[number - 1].strip()}")
-    report += ["", "Uncovered branches"]
-    for name in sorted(files):
-        for line, column, comment in sorted(files[name]["missed_branches"]):
-            report.append(f"  {name}:{line}:{column}: {comment}")
+        source = open(name).read().split("\n")
+        missed += [f"  {name}:{number}: {source[number - 1].strip()}" for number in sorted(lines) if not lines[number]]
+        missed += [f"  {name}:{line}:{column}: {comment}" for line, column, comment, count in sorted(branches)
+                   if count == 0]
+    report += ["-" * len(header), f"{'total':32} {totals[0]:>6}/{totals[1]:<6} {percent(*totals[0:2]):6.1f} "
+               f"{totals[2]:>6}/{totals[3]:<6} {percent(*totals[2:4]):6.1f}"] + missed
+    for kind, figure in (("line", percent(*totals[0:2])), ("branch", percent(*totals[2:4]))):
+        if figure < TARGET:
+            problems.append(f"{kind} coverage {figure:.1f}% is below {TARGET:.0f}%")
 
     # Test plan cover points over the whole suite
     covers = cover_points(logs)
