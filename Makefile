@@ -57,7 +57,10 @@ elab: $(FILELIST)
 
 # Tests
 # Every script prints its own 'N passed, N failed' line and exits non-zero on
-# any failure; test collects the totals so that one line closes the run.
+# any failure. The scripts run side by side, and test collects the totals so
+# that one line closes the run.
+JOBS ?= $(shell nproc)
+
 TEST_SCRIPTS = dv/model/run_selftest.sh \
                dv/unit/ghr/run.sh \
                dv/unit/ftq/run.sh \
@@ -68,16 +71,17 @@ test:
 	$(call require,verilator)
 	$(call require,g++)
 	$(call require,python3)
-	@bash scripts/run_all.sh dv/scripts/build_traces.sh:--check $(TEST_SCRIPTS)
+	@bash scripts/run_all.sh $(JOBS) dv/scripts/build_traces.sh:--check $(TEST_SCRIPTS)
 
 # Mutants
 # Every mutant is built and tested in its own copy under build/mutants.
-MUTANT_JOBS ?= $(shell nproc)
+MUTANT_JOBS ?= $(JOBS)
 
 .PHONY: mutants
 mutants:
 	$(call require,verilator)
 	$(call require,python3)
+	$(call require,sby)
 	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) --timeout 900
 
 # Coverage
@@ -102,7 +106,13 @@ $(FORMAL_JOBS): formal-%:
 	@mkdir -p build/formal
 	cd formal && TMPDIR=/tmp sby -f --prefix $(CURDIR)/build/formal/$* $*.sby
 
-ci: lint elab test coverage formal mutants
+# The short checks go first. Tests and proofs then share the cores, and the
+# mutants, which use every core on their own, come last.
+ci:
+	$(MAKE) lint elab
+	$(MAKE) -j$(JOBS) test formal
+	$(MAKE) coverage
+	$(MAKE) mutants
 
 # Synthesis
 # Needs FLOW_HOME pointing at the OpenROAD flow scripts, and takes minutes.
