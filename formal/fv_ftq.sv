@@ -82,8 +82,8 @@ module fv_ftq #(
   end
 
   // Credit rule
-  logic [SUM_W-1:0] usage      [THREADS];
-  logic [SUM_W-1:0] reserved   [THREADS];
+  logic [SUM_W-1:0] usage       [THREADS];
+  logic [SUM_W-1:0] reserved    [THREADS];
   logic [SUM_W-1:0] usage_total;
   logic [SUM_W-1:0] grant_total;
 
@@ -196,8 +196,8 @@ module fv_ftq #(
   wire [      ENTRIES-1:0] entry_fetched = u_ftq.entry_fetched;
   wire [THREADS*PTR_W-1:0] thread_head = u_ftq.thread_head;
   wire [THREADS*PTR_W-1:0] thread_tail = u_ftq.thread_tail;
-  wire [      PTR_W-1:0]   fetch_ptr     [THREADS];
-  wire [      IDX_W-1:0]   ring          [THREADS] [THREAD_MAX];
+  wire [        PTR_W-1:0] fetch_ptr                           [THREADS];
+  wire [        IDX_W-1:0] ring                                [THREADS] [THREAD_MAX];
 
   genvar t;
   genvar k;
@@ -212,31 +212,31 @@ module fv_ftq #(
   endgenerate
 
   // Events of this cycle
-  wire                        flush_ok = u_ftq.fl_ok_u1;
-  wire                        flush_restart = u_ftq.fl_restart_u1;
-  wire [         TID_W-1:0]   flush_tid = u_ftq.fl_tid_u1;
-  wire [         IDX_W-1:0]   flush_handle = u_ftq.fl_handle_u1;
-  wire [       ENTRIES-1:0]   discard = u_ftq.entry_discard_u1;
-  wire                        retire_ok = u_ftq.rt_ok_u1;
-  wire [         TID_W-1:0]   retire_tid = u_ftq.rt_tid_u1;
-  wire [         IDX_W-1:0]   retire_handle = u_ftq.rt_handle_u1;
-  wire                        train_valid = u_ftq.train_valid_u2;
-  wire [         IDX_W-1:0]   train_handle = u_ftq.train_handle_u2;
+  wire                flush_ok = u_ftq.fl_ok_u1;
+  wire                flush_restart = u_ftq.fl_restart_u1;
+  wire  [  TID_W-1:0] flush_tid = u_ftq.fl_tid_u1;
+  wire  [  IDX_W-1:0] flush_handle = u_ftq.fl_handle_u1;
+  wire  [ENTRIES-1:0] discard = u_ftq.entry_discard_u1;
+  wire                retire_ok = u_ftq.rt_ok_u1;
+  wire  [  TID_W-1:0] retire_tid = u_ftq.rt_tid_u1;
+  wire  [  IDX_W-1:0] retire_handle = u_ftq.rt_handle_u1;
+  wire                train_valid = u_ftq.train_valid_u2;
+  wire  [  IDX_W-1:0] train_handle = u_ftq.train_handle_u2;
 
   // Reference queue
   // live: allocated and neither retired nor discarded. older[a][b]: a was
   // allocated before b by the same thread and both are live. wrong: discarded
   // by a flush since its last allocation.
-  logic [       ENTRIES-1:0]   live;
-  logic [       ENTRIES-1:0]   older         [ENTRIES];
-  logic [       ENTRIES-1:0]   wrong;
-  logic [       ENTRIES-1:0]   trained;
-  logic [         TID_W-1:0]   owner         [ENTRIES];
-  logic                        expect_train;
-  logic [         IDX_W-1:0]   expect_handle;
-  logic [       THREADS-1:0]   wrapped;
-  logic [       ENTRIES-1:0]   wrong_path;
-  logic [       ENTRIES-1:0]   live_next;
+  logic [ENTRIES-1:0] live;
+  logic [ENTRIES-1:0] older                                [ENTRIES];
+  logic [ENTRIES-1:0] wrong;
+  logic [ENTRIES-1:0] trained;
+  logic [  TID_W-1:0] owner                                [ENTRIES];
+  logic               expect_train;
+  logic [  IDX_W-1:0] expect_handle;
+  logic [THREADS-1:0] wrapped;
+  logic [ENTRIES-1:0] wrong_path;
+  logic [ENTRIES-1:0] live_next;
 
   always_comb begin
     for (int b = 0; b < ENTRIES; b++) begin
@@ -257,7 +257,7 @@ module fv_ftq #(
       for (int a = 0; a < ENTRIES; a++) older[a] <= '0;
     end else begin
       for (int a = 0; a < ENTRIES; a++) older[a] <= older[a] & live_next & {ENTRIES{live_next[a]}};
-      live <= live_next;
+      live  <= live_next;
       wrong <= wrong | wrong_path;
       if (train_valid) trained[train_handle] <= 1'b1;
       if (alloc_valid_s3) begin
@@ -314,7 +314,8 @@ module fv_ftq #(
       assert (train_valid == expect_train);
       if (expect_train) assert (train_handle == expect_handle);
       if (train_valid) assert (!trained[train_handle] && !wrong[train_handle]);
-      if (expect_train) assert (!live[expect_handle] && !trained[expect_handle] && !wrong[expect_handle]);
+      if (expect_train)
+        assert (!live[expect_handle] && !trained[expect_handle] && !wrong[expect_handle]);
     end
   end
 
