@@ -65,6 +65,7 @@ TEST_SCRIPTS = dv/model/run_selftest.sh \
                dv/unit/ghr/run.sh \
                dv/unit/ftq/run.sh \
                dv/unit/upd/run.sh \
+               dv/unit/updt/run.sh \
                dv/run_tests.sh
 
 test:

@@ -90,6 +90,14 @@ def main():
     if tests.returncode != 0:
         problems.append("a top-level test failed or the build did not finish")
 
+    # A known failure stops at its first error and leaves no data, which the
+    # test script has already reported
+    known = set()
+    known_list = os.path.join(ROOT, "dv", "tests", "known_failures.txt")
+    if os.path.exists(known_list):
+        with open(known_list) as handle:
+            known = {line.split()[0] for line in handle if line.strip()}
+
     logs = sorted(path for path in glob.glob(os.path.join(LOGS, "*.log"))
                   if os.path.basename(path) != "build.log")
     data = []
@@ -97,6 +105,8 @@ def main():
         dat = log[:-4] + ".dat"
         if os.path.exists(dat):
             data.append(dat)
+        elif os.path.basename(log)[:-4] in known:
+            print(f"no coverage data from {os.path.basename(log)}, a known failure")
         else:
             problems.append(f"no coverage data from {os.path.basename(log)}")
     if not data:

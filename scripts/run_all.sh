@@ -26,10 +26,14 @@ wait
 # non-zero or left no status counts as failed whatever it printed.
 total_passed=0
 total_failed=0
+total_known=0
 index=0
 for entry in "$@"; do
   echo "== ${entry/:/ }"
   tail -n 40 "$logs/$index.log"
+  grep -E '^KNOWN |known issue:' "$logs/$index.log" | grep -v -x -F -f <(tail -n 40 "$logs/$index.log")
+  known=$(grep -o -E '[0-9]+ known failures' "$logs/$index.log" | tail -n 1 | cut -d' ' -f1)
+  total_known=$((total_known + ${known:-0}))
   status=$(cat "$logs/$index.status" 2>/dev/null || echo missing)
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$logs/$index.log" | tail -n 1)
   passed=1
@@ -42,5 +46,5 @@ for entry in "$@"; do
   index=$((index + 1))
 done
 
-echo "$total_passed passed, $total_failed failed" | tee build/test_totals.txt
+echo "$total_passed passed, $total_failed failed, $total_known known failures" | tee build/test_totals.txt
 [ "$total_failed" -eq 0 ]

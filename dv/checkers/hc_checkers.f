@@ -8,3 +8,4 @@ dv/checkers/hc_chk_train.sv
 dv/checkers/hc_chk_tage.sv
 dv/checkers/hc_checkers_bind.sv
 dv/checkers/hc_chk_proofs.sv
+dv/checkers/hc_chk_ftq_order.sv

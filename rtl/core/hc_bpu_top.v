@@ -484,7 +484,14 @@ module hc_bpu_top (
   );
 
   // Fetch-target queue
-  hc_ftq u_ftq (
+  hc_ftq #(
+      .ENTRIES   (HC_FTQ_ENTRIES),
+      .IDX_W     (HC_FTQ_IDX_W),
+      .THREADS   (HC_THREADS),
+      .TID_W     (HC_TID_W),
+      .THREAD_MAX(HC_FTQ_THREAD_MAX),
+      .CNT_W     (HC_FTQ_CNT_W)
+  ) u_ftq (
       .clk                (clk),
       .rst_n              (rst_sync_n),
       .port_enable        (ready),
