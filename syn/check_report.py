@@ -12,7 +12,24 @@ SUMMARY_KEYS = {
     "setup": ["worst_slack_ps", "total_negative_slack_ps"],
 }
 
-PATH_GROUPS = ["s1_s0_loop", "s1_s0_write_enable", "ftq_flush_free", "upd_u2", "regs"]
+PATH_GROUPS = [
+    "worst",
+    "s1_s0_loop",
+    "s1_s0_write_enable",
+    "tage_hash_s1",
+    "tage_pred_s2",
+    "override_kill",
+    "override_restore",
+    "override_pc",
+    "ghr_refold",
+    "fold_update_s1",
+    "outgoing_read_s1",
+    "upd_tage_u2",
+    "upd_u2",
+    "wbuf_tage_compare",
+    "ftq_flush_free",
+    "regs",
+]
 
 
 def split_sections(text):
