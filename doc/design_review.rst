@@ -6,7 +6,7 @@ requirements and the plan. Each finding below was shown with a concrete
 case, and the plan was changed before the RTL was written. A second
 reading of the plan against the requirements added S1 and S2, and a
 review of the first specification by a reviewer who had not written it
-added S3 to S10. The last column names the test or run that covers the case.
+added S3 to S10. A code review of the first release added S11 to S13. The last column names the test or run that covers the case.
 Test names are those of ``dv/run_tests.sh``.
 
 .. list-table::
@@ -81,13 +81,18 @@ Test names are those of ``dv/run_tests.sh``.
    * - R9
      - The aging sweep has no completion bound on single-port banks.
      - Medium
-     - Masked writes of one useful column on the write port.
-     - Not built yet (tagged tables).
+     - Masked writes of one useful column on the write port, and the
+       bounded wait of S9 for a row that s1 keeps reading.
+     - ``write_wait_aging`` and ``age_meet`` (sweeps under traffic, a sweep
+       meeting an allocation on one row), the sweep-bound assertion of
+       ``hc_chk_wait`` in every test
    * - R10
      - The s2 override path is over 3.0 ns at the slow corner.
      - High
      - The override is registered at the end of s2 and acts in s3.
-     - Not built yet (tagged tables).
+     - ``override_cost`` (two blocks killed per override, the thread
+       granted again in the override cycle), and the s2 and s3 path
+       groups of ``make synth``
    * - S1
      - Three threads wait for an interrupt that the fourth will send.
        They keep predicting, fill the FTQ to their limits and take every
@@ -112,15 +117,16 @@ Test names are those of ``dv/run_tests.sh``.
      - High
      - The order is resolve, flush, retire, so the retire is a protocol
        error. The backend retires before it restarts.
-     - The model and the design agree on every cycle of every test. No
-       directed test presents the pair.
+     - ``restart_retire`` (retires presented with a restart of their
+       thread, against the model)
    * - S4
      - A flush at an offset outside the block's kept range moves the cut
        back out and drops the earlier mispredict record.
      - Medium
      - The backend names only offsets inside the kept range. The design
        applies such a flush as written and does not check it.
-     - Not checked by the design. The testbench never sends one.
+     - ``outside_cut`` (flushes outside the kept range, against the
+       model). The design does not check the range.
    * - S5
      - "Last eight packets" and "the entry after the write" each had two
        readings, so the model and the design could pick different ways.
@@ -151,11 +157,36 @@ Test names are those of ``dv/run_tests.sh``.
        every cycle, so a buffered write to those rows waits for as long as
        the loop runs and later packets are dropped.
      - Medium
-     - None in this release. The write completes when the loop exits, and
-       a saturated counter needs no write.
-     - Listed in the README known issues. Not measured.
+     - After four blocked cycles the arbiter grants nothing in the next
+       cycle, so a write waits at most six cycles for reads. This also
+       covers the tagged tables and the aging sweep.
+     - ``write_wait`` (one thread in a loop inside one window with an
+       alternating branch), the wait-bound assertions of ``hc_chk_wait``
+       in every test and the ``wbuf`` proof
    * - S10
      - Without a return stack, a return slot never learned a new target.
      - Medium
      - Returns are retargeted like every other type.
      - ``single_calls`` and ``rvc_calls``, bit-exact against the model
+   * - S11
+     - Five mutants (M002, M005, M006, M008, M027) survived without a
+       decision, so ``make mutants`` could not show that their lines are
+       tested.
+     - Medium
+     - Each is proved equivalent by a SymbiYosys harness that states its
+       invariant and rejects a refuting change, and an undecided row
+       fails the run.
+     - ``make mutants``
+   * - S12
+     - The FTQ proof was a 12-cycle bound at full size, so it never
+       filled the queue or wrapped a ring.
+     - Medium
+     - hc_ftq takes its sizes as parameters, and the proof runs at eight
+       entries with two and with four threads by k-induction.
+     - ``make formal`` (``ftq``)
+   * - S13
+     - The hc_ftq and hc_upd unit testbenches took their expected values
+       from models written by the designers of those units.
+     - Medium
+     - @UNITFIX@
+     - @UNITCOV@

@@ -499,5 +499,69 @@ Mutants
      - data
      - ``dv/run_tests.sh 'single_quicksort|four_thread_a|pool_full|flush_grant|reset_traffic|protocol_errors|apb|pred_en'``
      - killed
+   * - M031
+     - rtl/core/hc_tage_pred.v
+     - 137
+     - ``assign slot_alternate_dir[k] = has_alternate ? |(alternate_select & table_dir[k]) :``
+     - ``assign slot_alternate_dir[k] = has_alternate ? |(alternate_select | table_dir[k]) :``
+     - control
+     - ``dv/run_tests.sh 'single_period20|single_quicksort|four_thread_a|override_cost|provider_t4'``
+     - not run
+   * - M032
+     - rtl/core/hc_tage_pred.v
+     - 179
+     - ``assign new_provider = block_cond & slot_new;``
+     - ``assign new_provider = block_cond | slot_new;``
+     - data
+     - ``dv/run_tests.sh 'single_period20|single_quicksort|four_thread_a|override_cost|provider_t4'``
+     - not run
+   * - M033
+     - rtl/core/hc_tage_hash.v
+     - 21
+     - ``assign tid_index = {tid, {(HC_FOLD_IDX_W - HC_TID_W) {1'b0}}};``
+     - ``assign tid_index = {tid, {(HC_FOLD_IDX_W + HC_TID_W) {1'b0}}};``
+     - data
+     - ``dv/run_tests.sh 'single_period20|single_quicksort|four_thread_a|override_cost|provider_t4'``
+     - not run
+   * - M034
+     - rtl/core/hc_ghr.v
+     - 384
+     - ``end else if (clear) begin``
+     - ``end else if (!(clear)) begin``
+     - control
+     - ``dv/unit/ghr/run.sh``
+     - not run
+   * - M035
+     - rtl/core/hc_ghr.v
+     - 131
+     - ``repair_bits  = {1'b0, repair_taken, repair_slot_taken[1]};``
+     - ``repair_bits  = {1'b1, repair_taken, repair_slot_taken[1]};``
+     - data
+     - ``dv/unit/ghr/run.sh``
+     - not run
+   * - M036
+     - rtl/core/hc_upd_tage_slot.v
+     - 59
+     - ``assign useless[index] = entry_in[index*ENTRY_W+HC_TE_U_LSB+:U_W] == {U_W{1'b0}};``
+     - ``assign useless[index] = entry_in[index*ENTRY_W+HC_TE_U_LSB+:U_W] == {U_W{1'b1}};``
+     - control
+     - ``dv/unit/updt/run.sh``
+     - not run
+   * - M037
+     - rtl/core/hc_upd_tage_slot.v
+     - 93
+     - ``: counter - {{(CTR_W - 1) {1'b0}}, |counter};``
+     - ``: counter - {{(CTR_W + 1) {1'b0}}, |counter};``
+     - data
+     - ``dv/unit/updt/run.sh``
+     - not run
+   * - M038
+     - rtl/core/hc_upd_age.v
+     - 79
+     - ``end else if (sweep_start) begin``
+     - ``end else if (!(sweep_start)) begin``
+     - control
+     - ``dv/run_tests.sh 'write_wait_aging|age_meet|tage_en'``
+     - not run
 
 .. mutant table end
