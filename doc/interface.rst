@@ -215,12 +215,21 @@ Counter                              Changes in
 ``DROPPED``                          ``c+3``
 ===================================  ==========
 
+``OVERRIDES`` changes at the end of the s3 cycle of the overridden block
+(``g+3`` for a block granted in ``g``).
+
 ``CTRL.PRED_EN`` and ``CTRL.RAS_EN`` apply to every block granted in or
 after the cycle of the write's access phase. With ``PRED_EN`` clear every
 BTB lookup is a miss, so every block runs to the end of its window,
 pushes no history and is not taken. With ``RAS_EN`` clear a return is
 predicted with the target held in its BTB slot, and the return stacks
 keep their pushes and pops. Training continues in both cases.
+``CTRL.TAGE_EN`` applies the same way, to every block granted in or
+after the cycle of the write's access phase. ``CTRL.AGE_EN`` and
+``AGE_PERIOD`` apply to the aging count from the cycle after the write's
+access phase. Clearing ``AGE_EN`` stops the count but lets a running
+sweep finish. ``STATUS.SWEEP_BUSY`` shows the initialization sweep only,
+not an aging sweep.
 
 Where requests meet
 -------------------

@@ -601,7 +601,9 @@ was written for. The target stops on any task that ends as failed,
 unknown, timed out or in error.
 
 The same properties run in simulation as concurrent assertions in
-``dv/checkers/hc_chk_proofs.sv``, bound into ``hc_ghr``, ``hc_ras``,
+``dv/checkers`` (``hc_chk_proofs.sv``, ``hc_chk_ftq_order.sv``,
+``hc_chk_tage.sv`` and the ``hc_chk_wait`` block of
+``hc_chk_train.sv``), bound into ``hc_ghr``, ``hc_ras``,
 ``hc_upd_wbuf``, ``hc_arb`` and ``hc_ftq``, so every top-level test
 checks them in real traffic.
 
@@ -616,114 +618,120 @@ checks them in real traffic.
    * - ``arb``
      - A grant goes only to a thread that is active, out of the sweep, not
        being repaired and within the credit rule, and some thread is
-       granted whenever one is eligible. A thread that stays eligible is
-       granted within four cycles.
+       granted whenever one is eligible and no empty grant cycle is
+       requested. Nothing is granted in an empty grant cycle and the round
+       robin holds through it. A thread that stays eligible is granted
+       within four cycles of grant opportunities. The next PC follows the
+       priority repair, override, s1 bypass, held value, checked against a
+       reference of each thread's held PC.
      - smtbmc yices
      - unbounded (induction, 3)
-     - 7 s
+     - @T_ARB@
    * - ``wbuf``
-     - The buffer never holds more than four packets. Every BTB and
-       bimodal write is a pending write of the oldest accepted packet,
-       with its row, way, data and mask. No write meets an s0 read of its
-       row. Each accepted write goes out exactly once (the buffer agrees
-       with a reference queue that only the observed writes drain). A
-       pending write of the oldest packet goes in every cycle in which
-       its row is not read, and four cycles without reads or enqueues
-       empty the buffer.
-     - smtbmc yices
-     - unbounded (induction, 2)
-     - 40 s
-   * - ``ghr``
-     - Every cycle, head, path and the history buffer of every thread
-       equal the specification's result of the cycle before: a repair
-       restores the checkpoint and pushes the slot and flush bits, a
-       restart clears the thread, and otherwise the s1 block pushes. A
-       repair wins over an s1 push of its thread. After a repair the bits
-       just below head are the pushed bits, newest at ``head-1``.
+     - The buffer never holds more than four packets. Every BTB, bimodal
+       and tagged write is a pending write of the oldest accepted packet,
+       with its row, way or half, data and mask. No write meets an s0 read
+       (BTB, bimodal) or an s1 read (tagged) of its row. Each accepted
+       write goes out exactly once. Blocked cycles are counted as the
+       specification says, the empty grant request follows the fourth,
+       and a write of the oldest packet waits at most six cycles for
+       reads.
      - smtbmc bitwuzla
      - unbounded (induction, 2)
-     - 1 min 13 s
+     - @T_WBUF@
+   * - ``ghr``
+     - At a buffer of 32 bits and fold lengths 3, 5, 7, 11, 13, 17 and 20,
+       every fold of every thread equals a fresh fold of its history
+       buffer in every cycle except its refold cycle, and ``fold_s1`` is
+       the folds of the s1 thread. Head, path and buffer follow the
+       specification's next state for a repair (checkpoint, slot and flush
+       bits), a restart, an override (pre-block state and the final bits)
+       and an s1 push, with repair over override over push. The s2 and
+       s3 copies belong to the block whose head they hold.
+     - smtbmc bitwuzla
+     - unbounded (induction, 2)
+     - @T_GHR@
    * - ``ras``
      - Every cycle, each thread's pointer and 16 entries equal the
        specification's result of the cycle before (push, pop, repair
-       with its own push or pop, restart). The top register equals the
-       entry at the pointer in every cycle, and after a repair it equals
-       the repaired top.
+       with its own push or pop, override with the final block's push or
+       pop, restart). The top register equals the entry at the pointer in
+       every cycle, and after a repair or override it equals the restored
+       top.
      - smtbmc bitwuzla
      - unbounded (induction, 2)
-     - 23 s
+     - @T_RAS@
    * - ``ftq``
-     - Under the credit rule the usage of all threads together stays at or
-       below 64 and that of each thread at or below 32, so the block in s3
-       always finds a free entry, and the entry it takes is free. Each
-       thread's count equals tail minus head, and every ring position
-       from head to tail names an allocated entry of that thread at that
-       position, fetched exactly when it lies before the fetch position.
-       Every allocated entry is found in its thread's ring, so the free
-       bitmap and the rings agree. The presented block is the one at its
-       thread's fetch position, and an allocation goes to the tail. A
-       retire that trains takes the entry at its thread's head and never
-       one that the same cycle's flush discards, and an entry trains at
-       most once per allocation.
+     - The harness runs hc_ftq at eight entries with two threads (four
+       ring positions each, two entries reserved per thread), and again
+       with four threads (one reserved). It keeps a reference queue of its
+       own: which entries are live, the thread that allocated each one,
+       and which of two live entries of a thread is older. Under the
+       credit rule an allocation always takes a free entry, and the free
+       bitmap equals the reference's live entries. Every live entry keeps
+       its thread and sits in that thread's ring at its own position,
+       fetched exactly when it lies before the fetch position, and ring
+       order is allocation order. A flush discards exactly the live
+       blocks of its thread that are younger than the flushed one, and
+       all of them on a restart. A retire that trains takes its thread's
+       oldest live block and never one that the same cycle's flush
+       discards, every such retire gives one training packet in the next
+       cycle, and no entry trains twice in one allocation or after it was
+       discarded. The cover task fills the queue after both rings have
+       wrapped, at step 13.
      - smtbmc bitwuzla
-     - bounded, 12 cycles
-     - 3 min 43 s
+     - unbounded (induction, 4)
+     - @T_FTQ@
 
-Run times are for one job alone on an eight-core machine with other
-builds running. The whole target took 5 min 31 s, and ``make formal-<job>``
-runs a single job.
+Run times are for one job on an eight-core machine with other builds
+running. @T_ALL@ ``make formal-<job>`` runs a single job.
 
-Each job was also run once against a copy of its unit with one injected
+Each job was also run against copies of its unit with one injected
 fault, to see that it can fail. None of these copies passed.
 
-========  ===============================================  ===================================
+========  ===============================================  ======================================
 Job       Fault                                            Result
-========  ===============================================  ===================================
+========  ===============================================  ======================================
 ``arb``   Pool compare accepts 65 reserved entries         Assertion fails at step 2
+``arb``   s1 bypass kept for an overridden thread          Assertion fails (next-PC priority)
+``arb``   Empty grant request ignored                      Assertion fails (no grant in a stall)
 ``wbuf``  Bimodal write ignores the s0 row                 Induction fails (no-conflict rule)
-``ghr``   s1 push wins over a repair of its thread         Induction fails (newest bits)
-``ras``   s1 operation not suppressed by a repair          Induction fails (top register)
-``ftq``   Any live block of a thread may retire            Assertion fails at step 9
-========  ===============================================  ===================================
+``wbuf``  Empty grant never requested                      Induction fails, bounded run breaks
+                                                           the six-cycle bound at step 9
+``ghr``   Override restores from the s2 copy               Induction fails
+``ghr``   Wrong exit position in the fold step             Induction fails
+``ras``   s1 operation not suppressed by an override       Induction fails (top register)
+``ftq``   Any live block of a thread may retire            Induction fails, bounded run fails
+                                                           at step 9
+``ftq``   A flush also discards the flushed block          Induction fails, bounded run fails
+                                                           at step 8
+========  ===============================================  ======================================
 
 What the harnesses leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The history buffer is compared at one bit per cycle, picked by a free
-input (``probe``), and the return stacks at one entry per cycle. Because
-the input is free, a wrong bit anywhere is found, and the induction stays
-small. The ``ghr`` harness assumes that an s1 block pushes at most two
-bits and that two checkpointed slots have rising offsets. The ``ras``
-harness assumes that at most one s1 slot is taken. Both take the
+The ``ghr`` harness runs at a small size, assumes that an s1 block
+pushes at most two bits and that two checkpointed slots have rising
+offsets, and takes overrides only from a tracked live s3 block. Its
+lengths must rise and lie between 4 and the buffer size less 4. The
+``ras`` harness assumes that at most one s1 slot is taken. Both take the
 checkpoint fields as free inputs, so they prove the units for any
 checkpoint and not only the one the FTQ stores.
 
 The ``wbuf`` harness enqueues the way ``hc_upd`` does, only packets with
-a write and only when the buffer holds fewer than four. Its progress
-property is about the oldest packet and does not bound how long reads can
-keep a row busy.
+a write and only when the buffer holds fewer than four. It assumes that
+the arbiter grants nothing in an empty grant cycle (no s0 read in it and
+no s1 read in the cycle after), which the ``arb`` job proves.
 
 The ``arb`` harness assumes that the FTQ reports at most 32 entries per
-thread, which the ``ftq`` job checks to its depth and ``hc_chk_ftq_rings``
-checks in every test. The s1 to s3 stages are free
-inputs, so the credit rule is checked for any mix of blocks in flight.
-The next PC is not checked.
+thread, which ``hc_chk_ftq_rings`` checks in every test. The s1 to s3
+stages are free inputs, so the credit rule is checked for any mix of
+blocks in flight.
 
-The ``ftq`` harness replaces the RAM wrapper with a module that drops
-writes and reads zero (``formal/hc_ram_1r1w.sv``), because no ordering
-state depends on the payload, checkpoint, snapshot or flush record
-data. The checkpoint is free only in its slot valid and offset fields,
-which set the resolved bits and the cut. The flush type, compressed flag,
-direction, redirect PC and the retire count are tied to zero. Resolve,
-flush and retire handles, threads and kinds are free, so protocol
-errors are part of the proof. The s1 to s3 stages are modelled in the
-harness, where a block granted under the credit rule is killed by a
-repair of its thread, and no thread is granted before the ports open.
-
-The ``ftq`` job is bounded. Twelve cycles after reset allow at most
-seven allocations, so the full queue and ring wrap are not reached here.
-The same assertions as a k-induction did not finish within ten minutes
-with yices or bitwuzla at induction lengths 1 and 3. The full-queue case
-is covered in simulation, where ``hc_chk_ftq_rings`` checks the ring
-and bitmap invariants in every cycle of every test, including
-``pool_full``, which fills all 64 entries.
+The ``ftq`` harness proves the unit at eight entries only and takes the
+arbiter's credit rule as given. Its RAMs drop writes and read zero
+(``formal/hc_ram_1r1w.sv``), so the payload, checkpoint, snapshot and
+record contents are not checked there. The full-size queue is covered in
+simulation, where ``hc_chk_ftq_rings`` and ``hc_chk_ftq_order`` check
+the ring, bitmap, order and train-once invariants in every cycle of every
+test, including ``pool_full``, which fills all 64 entries.

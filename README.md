@@ -178,43 +178,49 @@ train-once invariants. The test list and the cover points are in
 
 ## Known issues
 
-Each line is a missed target, a feature not yet built or a weakness that
-a test, review or probe found, with its reason.
+Each line is a missed target, a feature not yet built, a failing test or
+a weakness that a test, review or probe found, with its reason.
 
-1. The seven tagged TAGE tables, the folded histories, the override and
-   useful-bit aging are not built. Their design is fixed in
-   `doc/spec.rst`, section Tagged tables. Until they are, targets 2 and
-   3 and the two-cycle override cost are not measured, and `CTRL.TAGE_EN`
-   and `CTRL.AGE_EN` have no effect.
-2. `make pnr` and the gate-level check of the synthesized netlist from X
+1. Target 2 is missed on `ackermann`: conditional MPKI 39.59 against
+   34.57 for the immediate-update model (14.5% above, limit 5%), test
+   `mpki_ackermann`, listed as a known failure. Its conditionals sit in
+   deep recursion with windows of up to six branches, so delayed
+   training and wrong-path history matter more there than elsewhere. The
+   cause has not been narrowed down further.
+2. Test `provider_t2` fails and is listed as a known failure: on
+   `period10` the allocation passes over T2, so T3 predicts the loop exit
+   and T2 provides 4 slots (10 required). T2 provides 1,979 slots in
+   `provider_t1`, and every other table provides in its own test.
+3. The trace suite is small for target 2. Only four traces reach the
+   2,000 reference mispredictions at which a 5% difference is outside
+   run-to-run noise, so the other traces are judged only through the
+   suite total. On `calls` the immediate-update model loses every
+   conditional to BTB slot thrash (two slots for windows of up to six
+   branches) and mispredicts all 2,532 it sees, so the ratio of 0.54
+   there says little about the tagged tables.
+4. `make pnr` and the gate-level check of the synthesized netlist from X
    in Icarus do not exist yet. The `make synth` figures have no wire delay
-   and an ideal clock, so they are not sign-off figures.
-3. A buffered write waits while the prediction in s0 reads the same row.
-   One thread alone in a loop inside one window reads the same rows every
-   cycle, so a write to them waits until the loop exits and packets
-   behind it can be dropped (design review S9). This was found by review
-   and has not been measured.
-4. A BTB entry holds two branch slots per 32-byte window. Windows with
+   and an ideal clock, so they are not sign-off figures. At 245,000 cells
+   the design is far past the size that lays out whole, so `make pnr`
+   will have to run unit by unit or at reduced sizes.
+5. A BTB entry holds two branch slots per 32-byte window. Windows with
    more branches (in `calls` and `ackermann`) keep evicting each other's
    slots, which is most of the return mispredictions of ackermann.
-5. Verilator simulates two-state, so the checkers' assertions against
+6. Verilator simulates two-state, so the checkers' assertions against
    unknown values on the fetch-target payload and the APB read data
    cannot fire in the top-level tests.
-6. Verilator places no coverage point on a continuous assignment, and its
+7. Verilator places no coverage point on a continuous assignment, and its
    expression coverage crashes on this testbench, so the coverage figure
    counts procedural lines and branches only (`doc/verification.rst`,
-   Coverage).
-7. The unit testbenches of hc_ftq and hc_upd were written by the
-   designers of those units, each with its own reference model written
-   from the specification. The top-level testbench, the C++ model and the
-   checkers were written without reading the RTL.
-8. Two mutants are waived (M009 and M010), and five survivors (M002,
-   M005, M006, M008 and M027) are believed equivalent but have no
-   finished eqy proof. They are reported by `make mutants` without
-   failing it. The reasons are in `doc/mutants.rst`.
-9. The FTQ proof is bounded at 12 cycles and never fills the queue. The
-   full queue and the ring wrap are checked in simulation only
-   (`pool_full` and the bound ring checker).
-10. The review findings S3 (a retire and a restart of one thread in one
-    cycle) and S4 (a flush outside the block's kept range) have no
-    directed test. The specification settles both.
+   Coverage). Most of the s2 prediction and the fold logic are
+   continuous assignments.
+8. @UNITKNOWN@
+9. The formal proofs of the history and the FTQ run at small sizes (a
+   32-bit buffer, eight entries). The full sizes are checked in
+   simulation by the same properties as bound assertions.
+10. Two mutants are waived (M009 and M010). The reasons are in
+    `doc/mutants.rst`.
+11. The aging sweep can clear a useful bit in the recent-row records
+    while a packet computed from the old record is still in the write
+    buffer, so that packet's useful write can set the bit again. The
+    specification allows it and the model follows it.
