@@ -98,10 +98,13 @@ thread is eligible in cycle ``x`` when all of the following hold:
 
 Among eligible threads the arbiter grants round robin, starting after
 the thread granted last (thread 0 first after reset). A thread that
-stays eligible is granted within four cycles. In a cycle that follows
-four blocked cycles of the write buffer or the aging sweep (section
-Tagged tables, Write buffer) no thread is granted and the round robin
-does not move.
+stays eligible is granted within four cycles in which a grant is
+possible. In a cycle that follows four blocked cycles of the write
+buffer or the aging sweep (section Tagged tables, Write buffer) no
+thread is granted and the round robin does not move. Such empty cycles
+are at least five cycles apart, so a thread that stays eligible is
+granted within five cycles, and an override that acts in an empty cycle
+is granted in a later cycle and costs its thread more than two cycles.
 
 The next PC of a thread is taken, in priority order, from a flush being
 processed for it, from an override in s3 of its block, from the s1 fast
@@ -639,7 +642,8 @@ in which case the block is killed like any other:
   operation in s1 do not happen, because the override wins over them,
 * the thread's ``head``, ``path`` and folds are restored to the block's
   pre-block values and advanced by the final block's history bits and
-  path bits, with the outgoing bits kept from s1,
+  path bits, with the outgoing bits kept from s1. The final bits are
+  written into ``ghist`` from the checkpointed ``head`` on,
 * the return stack is restored from the checkpoint (pointer, and the top
   value written back) and the final block's call or return is applied
   as in s1,
@@ -723,7 +727,10 @@ Write buffer apply unchanged: only the oldest packet writes, each of its
 writes goes when its row is free, and it leaves with its last write.
 
 Every wait is bounded. A cycle is *blocked* when a write of the oldest
-packet, or a write of the aging sweep, waits for a read of its row.
+packet, or a write of the aging sweep, waits for a read of its row. An
+aging write whose row is read counts even when the buffer writes its
+table in that cycle. A cycle without a grant because no thread is
+eligible does not restart the count by itself.
 After four consecutive blocked cycles the arbiter grants nothing in the
 next cycle (the request is registered). With no grant in cycle ``x``
 there is no s0 read in ``x`` and no s1 read in ``x+1``, so the waiting
@@ -747,15 +754,21 @@ Each table has its own row pointer, starting at row 0. In each cycle in
 which the buffer does not write that table and no block in s1 reads the
 pointer's row of that table, the row is written with data 0 and a mask
 on the column bit of both entries, and the pointer advances. A table is
-done after row 1,023, and the sweep ends when all seven are done. The
+done after row 1,023, and the sweep ends when all seven are done. A
+sweep is running up to and including the cycle of its last write. The
 write to row ``r`` of table ``i`` also clears the column bit in every
 recent-row record of table ``i`` whose index lies in row ``r`` and that
-was held at the start of that cycle. A packet computed in u2 in the
-same cycle uses the records as they were.
+was held at the start of that cycle. A record pushed in that cycle, a
+packet computed in u2 in that cycle and the packets already in the
+buffer keep their values, so a later write of such a packet, or of a
+block trained from its snapshot, can set the cleared bit again.
 
 A sweep ends within 1,024 cycles plus the cycles in which the buffer
-writes the table plus the waits for reads, and every such wait ends
-within two cycles of its fourth blocked cycle (above).
+writes the table plus the waits for reads. A wait for a read ends within
+two cycles of its fourth blocked cycle (above), but in the first
+read-free cycle the buffer wins the port, so a sweep row that a thread
+keeps reading while every oldest packet writes the same table can wait
+longer. The sweep length is therefore not bounded by a fixed number.
 
 Initialization sweep
 --------------------
