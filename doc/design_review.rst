@@ -6,7 +6,9 @@ requirements and the plan. Each finding below was shown with a concrete
 case, and the plan was changed before the RTL was written. A second
 reading of the plan against the requirements added S1 and S2, and a
 review of the first specification by a reviewer who had not written it
-added S3 to S10. A code review of the first release added S11 to S13. The last column names the test or run that covers the case.
+added S3 to S10. A code review of the first release added S11 to S13,
+and a review of the tagged-table specification by a reviewer who had
+not written it added S14 to S16. The last column names the test or run that covers the case.
 Test names are those of ``dv/run_tests.sh``.
 
 .. list-table::
@@ -190,3 +192,36 @@ Test names are those of ``dv/run_tests.sh``.
      - Medium
      - @UNITFIX@
      - @UNITCOV@
+   * - S14
+     - The aging sweep clears a useful bit in a row while a packet for
+       that row waits in the buffer, or a block that read the row before
+       the sweep retires later. The packet's useful write, or the block's
+       training from its snapshot, sets the bit again, and the recent-row
+       record can differ from the RAM.
+     - Medium
+     - None in this release. The specification states the outcome and
+       the model follows it, so the design and the model agree. Useful
+       bits only steer replacement, and the next sweep clears the bit.
+     - Every test with aging runs bit-exact against the model.
+       ``age_meet`` makes the sweep meet allocations on one row.
+   * - S15
+     - One thread reads the sweep's row of a table in every s1, and every
+       oldest packet writes the same table. After each empty grant cycle
+       the buffer wins the read-free cycle, so the sweep row waits for as
+       long as such packets keep coming.
+     - Medium
+     - None in this release. The specification says that the sweep
+       length has no fixed bound in this case. Buffered writes keep their
+       bound of six cycles.
+     - Not covered by a directed test. ``write_wait_aging`` measures the
+       sweep length under a hot loop (1,033 cycles at most).
+   * - S16
+     - An empty grant cycle breaks the four-cycle starvation bound and
+       delays the regrant of an override that acts in it.
+     - Low
+     - The specification gives the bound as four cycles in which a grant
+       is possible, five in all, and says that such an override costs
+       more than two cycles.
+     - The ``arb`` proof (bound over grant opportunities) and
+       ``override_cost``, which counts regrants delayed by an empty cycle
+       apart
