@@ -143,7 +143,7 @@ Equivalence proofs
 ------------------
 
 Every proof is a SymbiYosys job in ``dv/mutants/proofs``, one per unit
-(``hc_ftq.sby``, ``hc_ghr.sby``). The script copies the unit, applies the
+(``hc_ftq.sby``, ``hc_ghr.sby``, ``hc_upd_tage_slot.sby``). The script copies the unit, applies the
 fault, renames the module to ``<unit>_mutant`` and runs the job with the
 committed unit beside it. It then runs the same job once for every refuting
 change named in the job's first lines (``# refute: old ==> new``). Each of
@@ -224,23 +224,43 @@ The refuting change inverts the top bit pushed by the three-bit repair
 reads the unit's submodules from ``rtl/core``, so it runs unchanged on the
 version of hc_ghr with folded histories.
 
+hc_upd_tage_slot
+~~~~~~~~~~~~~~~~
+
+The unit is combinational, so ``hc_upd_tage_slot.sby`` builds a miter of
+the two copies and checks one step for any inputs. The refuting change
+drops the counter's decrement, and the check rejects it at once.
+
+Rows of the tagged-table units
+------------------------------
+
+Eight rows (M031 to M038) were drawn in the tagged-table units once
+their tests passed. hc_ghr_fold_push has no candidate line, because its
+logic sits in declarations. The draw picked the line and fault of M027 a
+second time as M035, and the hc_ghr proof covers it the same way. M037
+widens the zero-extended decrement in a subtraction whose result is cut
+to the three-bit counter, so every result bit is unchanged, and it is
+proved equivalent. The other six are killed by their tests.
+
 Results
 -------
 
-The last run of the whole table (``make mutants MUTANT_JOBS=3``) took
-22 min 9 s with three jobs on a shared eight-core machine. Each proof with
-its refuting run took one to two minutes, on top of the row's test.
+The last run of rows M001 to M030 (``make mutants MUTANT_JOBS=3``) took
+22 min 9 s with three jobs on a shared eight-core machine, and rows M031
+to M038 (``scripts/mutants.py run --id M031,...,M038 --jobs 3``) took
+13 min. Each proof with its refuting run took one to two minutes, on top
+of the row's test.
 
 =============  =====
 Verdict        Rows
 =============  =====
-killed         22
-equivalent     6
+killed         28
+equivalent     8
 waived         2
 =============  =====
 
-The proved rows are M001, M002, M005, M006, M008 and M027, and the waived
-rows are M009 and M010.
+The proved rows are M001, M002, M005, M006, M008, M027, M035 and M037,
+and the waived rows are M009 and M010.
 
 Mutants
 -------
@@ -506,7 +526,7 @@ Mutants
      - ``assign slot_alternate_dir[k] = has_alternate ? |(alternate_select | table_dir[k]) :``
      - control
      - ``dv/run_tests.sh 'single_period20|single_quicksort|four_thread_a|override_cost|provider_t4'``
-     - not run
+     - killed
    * - M032
      - rtl/core/hc_tage_pred.v
      - 179
@@ -514,7 +534,7 @@ Mutants
      - ``assign new_provider = block_cond | slot_new;``
      - data
      - ``dv/run_tests.sh 'single_period20|single_quicksort|four_thread_a|override_cost|provider_t4'``
-     - not run
+     - killed
    * - M033
      - rtl/core/hc_tage_hash.v
      - 21
@@ -522,7 +542,7 @@ Mutants
      - ``assign tid_index = {tid, {(HC_FOLD_IDX_W + HC_TID_W) {1'b0}}};``
      - data
      - ``dv/run_tests.sh 'single_period20|single_quicksort|four_thread_a|override_cost|provider_t4'``
-     - not run
+     - killed
    * - M034
      - rtl/core/hc_ghr.v
      - 384
@@ -530,7 +550,7 @@ Mutants
      - ``end else if (!(clear)) begin``
      - control
      - ``dv/unit/ghr/run.sh``
-     - not run
+     - killed
    * - M035
      - rtl/core/hc_ghr.v
      - 131
@@ -538,7 +558,7 @@ Mutants
      - ``repair_bits  = {1'b1, repair_taken, repair_slot_taken[1]};``
      - data
      - ``dv/unit/ghr/run.sh``
-     - not run
+     - equivalent
    * - M036
      - rtl/core/hc_upd_tage_slot.v
      - 59
@@ -546,7 +566,7 @@ Mutants
      - ``assign useless[index] = entry_in[index*ENTRY_W+HC_TE_U_LSB+:U_W] == {U_W{1'b1}};``
      - control
      - ``dv/unit/updt/run.sh``
-     - not run
+     - killed
    * - M037
      - rtl/core/hc_upd_tage_slot.v
      - 93
@@ -554,7 +574,7 @@ Mutants
      - ``: counter - {{(CTR_W + 1) {1'b0}}, |counter};``
      - data
      - ``dv/unit/updt/run.sh``
-     - not run
+     - equivalent
    * - M038
      - rtl/core/hc_upd_age.v
      - 79
@@ -562,6 +582,6 @@ Mutants
      - ``end else if (!(sweep_start)) begin``
      - control
      - ``dv/run_tests.sh 'write_wait_aging|age_meet|tage_en'``
-     - not run
+     - killed
 
 .. mutant table end
