@@ -626,7 +626,7 @@ checks them in real traffic.
        reference of each thread's held PC.
      - smtbmc yices
      - unbounded (induction, 3)
-     - @T_ARB@
+     - 20 s
    * - ``wbuf``
      - The buffer never holds more than four packets. Every BTB, bimodal
        and tagged write is a pending write of the oldest accepted packet,
@@ -638,7 +638,7 @@ checks them in real traffic.
        reads.
      - smtbmc bitwuzla
      - unbounded (induction, 2)
-     - @T_WBUF@
+     - 45 s
    * - ``ghr``
      - At a buffer of 32 bits and fold lengths 3, 5, 7, 11, 13, 17 and 20,
        every fold of every thread equals a fresh fold of its history
@@ -650,7 +650,7 @@ checks them in real traffic.
        s3 copies belong to the block whose head they hold.
      - smtbmc bitwuzla
      - unbounded (induction, 2)
-     - @T_GHR@
+     - 7 min 34 s
    * - ``ras``
      - Every cycle, each thread's pointer and 16 entries equal the
        specification's result of the cycle before (push, pop, repair
@@ -660,7 +660,7 @@ checks them in real traffic.
        top.
      - smtbmc bitwuzla
      - unbounded (induction, 2)
-     - @T_RAS@
+     - 1 min 44 s
    * - ``ftq``
      - The harness runs hc_ftq at eight entries with two threads (four
        ring positions each, two entries reserved per thread), and again
@@ -681,10 +681,10 @@ checks them in real traffic.
        wrapped, at step 13.
      - smtbmc bitwuzla
      - unbounded (induction, 4)
-     - @T_FTQ@
+     - 5 min 18 s (four threads), 1 min 57 s (two)
 
 Run times are for one job on an eight-core machine with other builds
-running. @T_ALL@ ``make formal-<job>`` runs a single job.
+running. The whole target took 7 min 35 s with three jobs (``make -j3 formal``). ``make formal-<job>`` runs a single job.
 
 Each job was also run against copies of its unit with one injected
 fault, to see that it can fail. None of these copies passed.
