@@ -434,7 +434,22 @@ them.
      - Every fold register of every thread equals a fold computed in the
        checker from the thread's history buffer and head, in every cycle
        from the thread's first restart, except the cycle after a repair of
-       that thread
+       that thread. No s1 push or override moves a thread's folds in that
+       refold cycle
+   * - ``hc_chk_wait``
+     - ``hc_bpu_top``
+     - No tagged write meets an s1 read of its row, a write of the oldest
+       packet waits at most six cycles for reads, nothing is granted in an
+       empty grant cycle, and the aging sweep writes its rows in order,
+       whenever its port is free
+   * - ``hc_chk_ftq_order``
+     - ``hc_ftq``
+     - A reference queue of live entries, their threads and their age:
+       allocation of free entries only, free bitmap equal to the live
+       entries, a flush discards exactly the younger blocks of its thread,
+       a retire takes its thread's oldest live block, every retire trains
+       once in the next cycle, and no entry changes thread while it is
+       allocated
    * - ``hc_chk_provider``
      - ``hc_tage``
      - A table that hits in s2 holds an entry with the block's thread ID

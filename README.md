@@ -167,8 +167,8 @@ train-once invariants. The test list and the cover points are in
 
 ## Documents
 
-- `doc/spec.rst`: the design, with the hashes, training rules and the
-  tagged-table design of the next release.
+- `doc/spec.rst`: the design, with the hashes, training rules, tagged
+  tables, override and aging.
 - `doc/interface.rst`: ports, registers and the outcome wherever requests
   meet.
 - `doc/verification.rst`: observation points, tests, coverage and proofs.
