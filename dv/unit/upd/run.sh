@@ -1,27 +1,34 @@
 #!/usr/bin/env bash
-# Build and run the hc_upd unit testbench
+# Build and run the hc_upd unit testbench against the training rules of the reference model
 set -u
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
-build=${BUILD_DIR:-$root/build/upd}
+build=${BUILD_DIR:-$root/build/unit/upd}
 mkdir -p "$build"
 
-tests="loop reuse alloc slots equal full conflict sweep"
+tests="loop reuse alloc slots equal full conflict sweep tage wait aging age_period age_enable"
 seeds="1 2 3 4 5 6 7 8"
 passed=0
 failed=0
 
-# The RTL is linted clean with -Wall elsewhere. The testbench reference leans on
-# implicit integer widths, so lint and style warnings are off for this build.
-if ! verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
+if ! command -v verilator >/dev/null; then
+  echo "verilator not found"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# Lint and style warnings are off because the RTL is linted with -Wall by make
+# lint and the testbench packs fields with implicit integer widths.
+if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+    -CFLAGS "-std=c++17 -I$root/dv/model" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
     -I"$root/rtl/include" --top-module tb_hc_upd -Mdir "$build/obj" -o tb_hc_upd \
     "$root/rtl/core/hc_upd_recent.v" "$root/rtl/core/hc_upd_pkt.v" \
-    "$root/rtl/core/hc_upd_tage.v" "$root/rtl/core/hc_upd_age.v" \
-    "$root/rtl/core/hc_upd_wbuf.v" "$root/rtl/core/hc_upd.v" \
-    "$root/dv/unit/upd/hc_upd_sva.sv" "$root/dv/unit/upd/tb_hc_upd.sv" \
-    > "$build/build.log" 2>&1; then
-  tail -n 30 "$build/build.log"
-  echo "build failed"
+    "$root/rtl/core/hc_upd_tage_slot.v" "$root/rtl/core/hc_upd_tage.v" \
+    "$root/rtl/core/hc_upd_age.v" "$root/rtl/core/hc_upd_wbuf.v" "$root/rtl/core/hc_upd.v" \
+    "$root/dv/unit/upd/tb_hc_upd.sv" "$root/dv/unit/upd/upd_ref.cc" \
+    "$root/dv/model/hc_rules.cc" > "$build/build.log" 2>&1; then
+  grep -m 20 -E "%Error|error:" "$build/build.log"
+  echo "build failed, see $build/build.log"
   echo "0 passed, 1 failed"
   exit 1
 fi
