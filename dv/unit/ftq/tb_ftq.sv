@@ -1,6 +1,6 @@
-// Unit testbench of hc_ftq against the reference model
+// hc_ftq unit testbench
 module tb_ftq;
-  import ftq_ref_pkg::*;
+  import ftq_model_pkg::*;
 
   // Design ports
   logic         clk = 1'b0;
@@ -220,7 +220,7 @@ module tb_ftq;
   longint cov_hits[CovCount];
 
   // Test state
-  ftq_ref model = new();
+  ftq_model model = new();
   string test_name;
   int seed;
   longint cycles;
@@ -278,6 +278,7 @@ module tb_ftq;
         p_flush   = 1;
         p_retire  = 4;
         p_restart = 0;
+        alloc_threads = 4'hF;
       end
       2: begin  // drain
         p_alloc   = 10;
@@ -347,15 +348,73 @@ module tb_ftq;
     int start = below(Threads);
     for (int i = 0; i < Threads; i++) begin
       int t = (start + i) % Threads;
-      if (model.transferred[t] > 0) return t;
+      if (model.presented[t] > 0) return t;
     end
     return -1;
   endfunction
 
   function automatic bit [3:0] pick_offset(int handle);
     int slot = below(2);
-    if (chance(75) && model.slot_valid(handle, slot)) return model.slot_offset(handle, slot);
+    if (chance(75) && model.has_slot(handle, slot)) return model.slot_at(handle, slot);
     return 4'(below(16));
+  endfunction
+
+  // Payload and checkpoint of one block with 0 to 2 slots in offset order,
+  // the last one possibly taken, and a random snapshot
+  function automatic void make_block();
+    bit [3:0] start = 4'(below(16));
+    int slots = below(3);
+    bit [3:0] offset[2];
+    bit [2:0] kind[2];
+    bit rvc[2];
+    bit taken[2];
+    bit [3:0] end_offset = 4'd15;
+    bit block_taken = 0;
+    bit [47:0] pc = {16'h0, 32'(next64())} & ~48'h1F | 48'(start) << 1;
+    bit [47:0] next_pc = 48'(next64()) & ~48'h1;
+
+    if (start > 4'd13) slots = 0;
+    for (int i = 0; i < 2; i++) begin
+      offset[i] = 0;
+      kind[i] = 0;
+      rvc[i] = 0;
+      taken[i] = 0;
+    end
+    for (int i = 0; i < slots; i++) begin
+      int low = i == 0 ? int'(start) : int'(offset[0]) + 1;
+      offset[i] = 4'(low + below(15 - low));
+      kind[i] = chance(60) ? 3'd0 : 3'(1 + below(5));
+      rvc[i] = chance(30);
+      taken[i] = kind[i] != 3'd0 || chance(40);
+      if (taken[i]) begin
+        end_offset = offset[i];
+        block_taken = 1;
+        slots = i + 1;
+        break;
+      end
+    end
+
+    alloc_payload_s3 = '0;
+    alloc_payload_s3[46:0] = pc[47:1];
+    alloc_payload_s3[50:47] = end_offset;
+    alloc_payload_s3[51] = block_taken;
+    alloc_payload_s3[98:52] = next_pc[47:1];
+    alloc_ckpt_s3 = 144'({next64(), next64(), next64()});
+    alloc_ckpt_s3[72:26] = pc[47:1];
+    alloc_ckpt_s3[92:73] = '0;
+    for (int i = 0; i < slots; i++) begin
+      alloc_payload_s3[99+i] = 1'b1;
+      alloc_payload_s3[101+4*i+:4] = offset[i];
+      alloc_payload_s3[109+3*i+:3] = kind[i];
+      alloc_payload_s3[115+i] = taken[i];
+      alloc_ckpt_s3[73+i] = 1'b1;
+      alloc_ckpt_s3[75+4*i+:4] = offset[i];
+      alloc_ckpt_s3[83+3*i+:3] = kind[i];
+      alloc_ckpt_s3[89+i] = rvc[i];
+      alloc_ckpt_s3[91+i] = taken[i];
+    end
+    alloc_snap_s3 = 476'({next64(), next64(), next64(), next64(), next64(), next64(), next64(),
+                          next64()});
   endfunction
 
   // Resolve, flush and retire of this cycle
@@ -369,7 +428,7 @@ module tb_ftq;
       t = pick_thread_with_fetched();
       if (t >= 0 && !chance(p_error)) begin
         rs_tid    = 2'(t);
-        rs_handle = 6'(model.order[t][below(model.transferred[t])]);
+        rs_handle = 6'(model.ring[t][below(model.presented[t])]);
         rs_offset = pick_offset(rs_handle);
       end else begin
         rs_tid    = 2'(below(4));
@@ -390,41 +449,41 @@ module tb_ftq;
       case (below(
           4
       ))
-        0, 1:    fl_kind = KindMispredict;
-        2:       fl_kind = KindReplay;
-        default: fl_kind = KindNotBranch;
+        0, 1:    fl_kind = Mispredict;
+        2:       fl_kind = Replay;
+        default: fl_kind = NotBranch;
       endcase
       if (chance(p_restart) || t < 0 || first_access) begin
-        fl_kind   = KindRestart;
+        fl_kind   = Restart;
         fl_tid    = (t < 0) ? 2'(below(4)) : 2'(t);
         fl_handle = 6'(below(64));
         fl_offset = 4'(below(16));
       end else if (chance(p_error)) begin
         fl_tid = 2'(below(4));
-        if (chance(50) && model.order[t].size() > model.transferred[t])
-          fl_handle = 6'(model.order[t][model.transferred[t]]);
+        if (chance(50) && model.ring[t].size() > model.presented[t])
+          fl_handle = 6'(model.ring[t][model.presented[t]]);
         else fl_handle = 6'(below(64));
         fl_offset = 4'(below(16));
       end else begin
         fl_tid = 2'(t);
-        if (chance(20)) fl_handle = 6'(model.order[t][0]);
-        else fl_handle = 6'(model.order[t][below(model.transferred[t])]);
+        if (chance(20)) fl_handle = 6'(model.ring[t][0]);
+        else fl_handle = 6'(model.ring[t][below(model.presented[t])]);
         fl_offset = pick_offset(fl_handle);
       end
     end
 
     if (chance(p_retire)) begin
       t = pick_thread_with_fetched();
-      if (fl_valid && chance(30) && fl_kind != KindRestart && model.live(fl_tid, fl_handle))
+      if (fl_valid && chance(30) && fl_kind != Restart && model.live(fl_tid, fl_handle))
         t = fl_tid;
       if (t >= 0 && !chance(p_error)) begin
         rt_valid  = 1'b1;
         rt_tid    = 2'(t);
-        rt_handle = 6'(model.order[t][0]);
-      end else if (t >= 0 && model.transferred[t] > 1 && chance(50)) begin
+        rt_handle = 6'(model.ring[t][0]);
+      end else if (t >= 0 && model.presented[t] > 1 && chance(50)) begin
         rt_valid  = 1'b1;
         rt_tid    = 2'(t);
-        rt_handle = 6'(model.order[t][1 + below(model.transferred[t] - 1)]);
+        rt_handle = 6'(model.ring[t][1 + below(model.presented[t] - 1)]);
       end else if (chance(50)) begin
         rt_valid  = 1'b1;
         rt_tid    = 2'(below(4));
@@ -435,7 +494,7 @@ module tb_ftq;
   endfunction
 
   // Ports checked against the outcome of last cycle's transactions
-  function automatic void check_processing(outcome_t out);
+  function automatic void check_processing(result_t out);
     check_eq("err_handle_set", 192'(err_handle_set), 192'(out.err_handle));
     check_eq("err_order_set", 192'(err_order_set), 192'(out.err_order));
     check_eq("err_count", 192'(err_count), 192'(out.err_count));
@@ -444,7 +503,7 @@ module tb_ftq;
       check_eq("repair_tid", 192'(repair_tid), 192'(out.repair.tid));
       check_eq("repair_kind", 192'(repair_kind), 192'(out.repair.kind));
       check_eq("repair_pc", 192'(repair_pc), 192'(out.repair.pc));
-      if (out.repair.kind != KindRestart) begin
+      if (out.repair.kind != Restart) begin
         check_eq("repair_offset", 192'(repair_offset), 192'(out.repair.offset));
         check_eq("repair_type", 192'(repair_type), 192'(out.repair.branch_type));
         check_eq("repair_rvc", 192'(repair_rvc), 192'(out.repair.rvc));
@@ -478,7 +537,7 @@ module tb_ftq;
     bit [116:0] payload;
     if (!ft_valid) return;
     if (ft_hold[ft_tid]) fail($sformatf("ft_valid with ft_hold set for thread %0d", ft_tid));
-    next = model.next_to_fetch(ft_tid);
+    next = model.next_block(ft_tid);
     if (next != int'(ft_handle)) begin
       fail($sformatf("thread %0d presents handle %0d, expected %0d", ft_tid, ft_handle, next));
       return;
@@ -498,8 +557,8 @@ module tb_ftq;
   // cycles ago or earlier, its hold bit was low for two cycles and no flush of
   // it is being applied in either cycle.
   function automatic bit fetch_ready(int t, bit [3:0] flush_seen);
-    int next = model.next_to_fetch(t);
-    return port_enable && port_enable_prev && next >= 0 && model.alloc_cycle[next] <= cycle - 2 &&
+    int next = model.next_block(t);
+    return port_enable && port_enable_prev && next >= 0 && model.born[next] <= cycle - 2 &&
         !ft_hold[t] && !hold_prev[t] && !flush_seen[t] && !flush_seen_prev[t];
   endfunction
 
@@ -524,7 +583,7 @@ module tb_ftq;
   endfunction
 
   task automatic step();
-    outcome_t       out;
+    result_t       out;
     bit       [3:0] flush_seen;
     int             pre_free;
     int             pre_lowest;
@@ -563,13 +622,13 @@ module tb_ftq;
 
     // State at the start of the cycle
     for (int t = 0; t < Threads; t++) begin
-      pre_size[t] = model.order[t].size();
+      pre_size[t] = model.ring[t].size();
       check_eq($sformatf("thread_entries[%0d]", t), 192'(thread_entries[7*t+:7]),
                192'(pre_size[t]));
       if (pre_size[t] == ThreadMax) cov_hits[CovThreadFull]++;
     end
-    pre_free   = model.free_count();
-    pre_lowest = model.lowest_free();
+    pre_free   = model.free_entries();
+    pre_lowest = model.first_free();
     if (pre_free > 0) check_eq("alloc_handle_s3", 192'(alloc_handle_s3), 192'(pre_lowest));
     else cov_hits[CovQueueFull]++;
 
@@ -583,9 +642,9 @@ module tb_ftq;
     if (out.resolve_applied) cov_hits[CovResolve]++;
     if (out.repair_valid) begin
       case (pend_fl.kind)
-        KindMispredict: cov_hits[CovMispredict]++;
-        KindReplay: cov_hits[CovReplay]++;
-        KindRestart: cov_hits[CovRestart]++;
+        Mispredict: cov_hits[CovMispredict]++;
+        Replay: cov_hits[CovReplay]++;
+        Restart: cov_hits[CovRestart]++;
         default: cov_hits[CovNotBranch]++;
       endcase
     end
@@ -593,9 +652,9 @@ module tb_ftq;
     if (out.err_handle) cov_hits[CovErrHandle]++;
     if (out.err_order) cov_hits[CovErrOrder]++;
     if (out.err_count > 1) cov_hits[CovErrSeveral]++;
-    if (out.retire_after_own_flush) cov_hits[CovFlushRetireOne]++;
-    if (out.retire_after_own_resolve) cov_hits[CovResolveRetireOne]++;
-    if (out.resolve_dropped_by_flush) cov_hits[CovResolveDropped]++;
+    if (out.flush_retire_one) cov_hits[CovFlushRetireOne]++;
+    if (out.resolve_retire_one) cov_hits[CovResolveRetireOne]++;
+    if (out.resolve_dropped) cov_hits[CovResolveDropped]++;
 
     if (cycle >= phase_end && test_name == "random") new_phase();
 
@@ -603,6 +662,36 @@ module tb_ftq;
     if (!port_enable) begin
       junk_ports();
       alloc_valid_s3 = 1'b0;
+    end else if (directed) begin
+      ft_hold = next_hold;
+      ft_ready = next_ready;
+      alloc_valid_s3 = 1'b0;
+      if (next_alloc >= 0 && pre_free > 0) begin
+        alloc_valid_s3 = 1'b1;
+        alloc_tid_s3 = 2'(next_alloc);
+        make_block();
+      end
+      {rs_valid, rs_tid, rs_handle, rs_offset, rs_taken} = {
+        next_rs.valid, next_rs.tid, next_rs.handle, next_rs.offset, next_rs.taken
+      };
+      {fl_valid, fl_tid, fl_kind, fl_handle, fl_offset, fl_type, fl_rvc, fl_taken, fl_pc} = {
+        next_fl.valid,
+        next_fl.tid,
+        next_fl.kind,
+        next_fl.handle,
+        next_fl.offset,
+        next_fl.branch_type,
+        next_fl.rvc,
+        next_fl.taken,
+        next_fl.pc
+      };
+      {rt_valid, rt_tid, rt_handle, rt_count} = {
+        next_rt.valid, next_rt.tid, next_rt.handle, next_rt.count
+      };
+      next_alloc = -1;
+      next_rs = '{default: 0};
+      next_fl = '{default: 0};
+      next_rt = '{default: 0};
     end else begin
       if (p_hold_change == 0) ft_hold = 4'b0000;
       else if (chance(p_hold_change)) begin
@@ -619,9 +708,7 @@ module tb_ftq;
         if (candidates.size() > 0) begin
           alloc_valid_s3 = 1'b1;
           alloc_tid_s3 = 2'(candidates[below(candidates.size())]);
-          alloc_payload_s3 = 117'({next64(), next64()});
-          alloc_ckpt_s3 = 144'({next64(), next64(), next64()});
-          alloc_snap_s3 = 139'({next64(), next64(), next64()});
+          make_block();
         end
       end
       drive_backend(first_access);
@@ -639,7 +726,7 @@ module tb_ftq;
     presented_prev = ft_valid && !ft_ready;
     presented_handle_prev = ft_handle;
     if (ft_valid && ft_ready) begin
-      if (model.next_to_fetch(ft_tid) == int'(ft_handle)) model.transfer(ft_tid);
+      if (model.next_block(ft_tid) == int'(ft_handle)) model.transfer(ft_tid);
       cov_hits[CovTransfer]++;
       transfers_measured++;
       if (fl_valid && fl_tid == ft_tid) cov_hits[CovFlushTransfer]++;
@@ -672,6 +759,257 @@ module tb_ftq;
     port_enable_prev = port_enable;
     hold_prev = ft_hold;
     flush_seen_prev = flush_seen;
+  endtask
+
+  // Directed stimulus for the next step
+  bit directed = 0;
+  bit [3:0] next_hold = 4'b0000;
+  bit next_ready = 1'b1;
+  int next_alloc = -1;
+  resolve_t next_rs = '{default: 0};
+  flush_t next_fl = '{default: 0};
+  retire_t next_rt = '{default: 0};
+
+  // Every test steps through this one process, so the step is built once
+  event stepped;
+  bit   engine_on = 0;
+
+  always @(negedge clk) begin
+    if (engine_on) begin
+      step();
+      cycle++;
+      ->stepped;
+    end
+  end
+
+  task automatic tick(int count = 1);
+    repeat (count) @(stepped);
+  endtask
+
+  function automatic resolve_t resolve_of(int t, int handle, int slot, bit taken);
+    return '{1, 2'(t), 6'(handle), model.slot_at(handle, slot), taken};
+  endfunction
+
+  function automatic flush_t flush_of(int t, int handle, bit [1:0] kind, bit [3:0] offset);
+    return '{1, 2'(t), kind, 6'(handle), offset, 3'(below(6)), chance(50), chance(50),
+             48'(next64()) & ~48'h1};
+  endfunction
+
+  function automatic retire_t retire_of(int t, int handle);
+    return '{1, 2'(t), 6'(handle), 5'(below(17))};
+  endfunction
+
+  // Allocates blocks of thread t and lets the fetch side take them
+  task automatic fill(int t, int count);
+    repeat (count) begin
+      next_alloc = t;
+      tick();
+    end
+    while (model.next_block(t) >= 0) tick();
+  endtask
+
+  function automatic void expect_true(bit condition, string message);
+    if (!condition) fail(message);
+  endfunction
+
+  // Queue full, first free entry, and retire, free and allocation in one cycle
+  task automatic test_full();
+    int handle;
+    int other;
+    tick(4);
+    fill(0, 32);
+    fill(1, 32);
+    tick(2);
+    expect_true(model.free_entries() == 0, "queue not full after 64 allocations");
+    expect_true(thread_entries[6:0] == 7'd32 && thread_entries[13:7] == 7'd32,
+                "thread_entries not 32 for threads 0 and 1");
+
+    // An entry freed by a retire is taken by the next allocation, one cycle later
+    handle = model.ring[0][0];
+    next_rt = retire_of(0, handle);
+    tick();
+    tick();
+    expect_true(model.free_entries() == 1, "retire did not free its entry");
+    next_alloc = 2;
+    tick();
+    expect_true(model.ring[2].size() == 1 && model.ring[2][0] == handle,
+                "allocation after the retire did not take the freed entry");
+
+    // Retires in c and c+1, allocations in c+2 and c+3: the entry freed in
+    // c+2 is allocated only in c+3
+    handle = model.ring[0][0];
+    other  = model.ring[1][0];
+    next_rt = retire_of(0, handle);
+    tick();
+    next_rt = retire_of(1, other);
+    tick();
+    next_alloc = 3;
+    tick();
+    next_alloc = 3;
+    tick();
+    expect_true(model.ring[3].size() == 2 && model.ring[3][0] == handle &&
+                    model.ring[3][1] == other, "freed entries allocated out of turn");
+    tick(4);
+  endtask
+
+  // Flush kinds and requests that meet on one block
+  task automatic test_flush();
+    int blocks[$];
+    int a, b, c;
+    tick(4);
+
+    // Thread 1 holds six blocks, four of them fetched
+    for (int k = 0; k < 6; k++) begin
+      next_alloc = 1;
+      tick();
+    end
+    while (model.presented[1] < 4) tick();
+    next_ready = 0;
+    tick();
+    blocks = model.ring[1];
+    a = blocks[0];
+    b = blocks[1];
+    c = blocks[2];
+
+    // Resolves on fetched blocks, then a mispredict on B with a resolve of C in the same cycle
+    for (int slot = 0; slot < 2; slot++) begin
+      if (model.has_slot(a, slot)) begin
+        next_rs = resolve_of(1, a, slot, chance(50));
+        tick();
+      end
+    end
+    if (model.has_slot(b, 0)) next_rs = resolve_of(1, b, 0, 1);
+    tick();
+    if (model.has_slot(c, 0)) next_rs = resolve_of(1, c, 0, 1);
+    next_fl = flush_of(1, b, Mispredict, model.has_slot(b, 0) ? model.slot_at(b, 0) : 4'd15);
+    tick();
+    tick();
+    expect_true(model.ring[1].size() == 2, "mispredict did not discard the younger blocks");
+
+    // Blocks never fetched are gone: the next one presented is new
+    next_ready = 1;
+    next_alloc = 1;
+    tick();
+    while (model.next_block(1) >= 0) tick();
+
+    // Replay of A at its last slot, then not-a-branch on B in the next cycle
+    next_fl = flush_of(1, a, Replay, model.has_slot(a, 1) ? model.slot_at(a, 1)
+                                                          : model.slot_at(a, 0));
+    tick();
+    next_fl = flush_of(1, b, NotBranch, 4'd15);
+    tick();
+    tick();
+    expect_true(model.ring[1].size() == 1, "replay of A did not discard B");
+
+    // Not-a-branch on a live block
+    next_alloc = 1;
+    tick();
+    while (model.next_block(1) >= 0) tick();
+    next_fl = flush_of(1, model.ring[1][1], NotBranch, model.slot_at(model.ring[1][1], 0));
+    tick(3);
+    expect_true(cov_hits[CovNotBranch] > 0, "not-a-branch flush not applied");
+
+    // Flush and retire of A in one cycle: training sees the new cut and record
+    next_fl = flush_of(1, a, Mispredict, 4'd3);
+    next_rt = retire_of(1, a);
+    tick(3);
+
+    // Resolve and retire of one block in one cycle
+    fill(2, 3);
+    blocks = model.ring[2];
+    next_rs = resolve_of(2, blocks[0], 0, 1);
+    next_rt = retire_of(2, blocks[0]);
+    tick(3);
+
+    // Restart with a retire of a block it discards: the retire is a handle error
+    next_rs = resolve_of(2, blocks[2], 0, 0);
+    next_fl = flush_of(2, blocks[1], Restart, 4'd0);
+    next_rt = retire_of(2, blocks[1]);
+    tick(3);
+    expect_true(model.ring[2].size() == 0, "restart left blocks");
+    expect_true(cov_hits[CovErrHandle] > 0, "retire after a same-cycle restart was not an error");
+
+    // Flush of a thread in the cycle it transfers a block
+    fill(3, 2);
+    next_alloc = 3;
+    tick();
+    next_fl = flush_of(3, model.ring[3][0], Mispredict, 4'd15);
+    tick(4);
+  endtask
+
+  // Protocol errors of every kind, and three in one cycle
+  task automatic test_errors();
+    int blocks[$];
+    int errors_before;
+    tick(4);
+    fill(0, 4);
+    next_ready = 0;
+    next_alloc = 0;
+    tick(2);
+    blocks = model.ring[0];
+
+    // Handle not allocated, of another thread, or not yet fetched
+    next_rs = '{1, 2'd0, 6'(model.first_free()), 4'd0, 1'b0};
+    tick();
+    next_fl = flush_of(1, blocks[1], Mispredict, 4'd4);
+    tick();
+    next_rs = resolve_of(0, blocks[4], 0, 1);
+    tick();
+    next_rt = retire_of(0, blocks[4]);
+    tick();
+
+    // Retire out of order
+    next_rt = retire_of(0, blocks[2]);
+    tick();
+
+    // Three errors in one cycle
+    errors_before = int'(cov_hits[CovErrSeveral]);
+    next_rs = '{1, 2'd3, 6'(blocks[0]), 4'd0, 1'b0};
+    next_fl = flush_of(2, blocks[1], Replay, 4'd2);
+    next_rt = retire_of(0, blocks[3]);
+    tick(2);
+    expect_true(int'(cov_hits[CovErrSeveral]) > errors_before, "three errors in one cycle not seen");
+
+    // A restart ignores its handle and never errs
+    next_fl = flush_of(0, 6'd63, Restart, 4'd9);
+    tick(3);
+    next_ready = 1;
+    fill(0, 3);
+    tick(4);
+  endtask
+
+  // One thread wraps its ring many times with valid traffic only. A retire
+  // or flush presented last cycle is not in the model yet, so the oldest
+  // block skips a retired one and the cycle after a flush stays quiet.
+  task automatic test_wrap();
+    bit flushed = 0;
+    bit retired = 0;
+    tick(4);
+    for (int k = 0; k < 1500; k++) begin
+      int depth = model.ring[0].size();
+      int first = retired ? 1 : 0;
+      int fetched = model.presented[0] - first;
+      if (!flushed) begin
+        if (depth < 3 + (k / 100) % 20) next_alloc = 0;
+        if (fetched > 0 && chance(60)) next_rt = retire_of(0, model.ring[0][first]);
+        if (fetched > 1 && chance(4)) begin
+          int pick = model.ring[0][first+1+below(fetched-1)];
+          bit [1:0] kind = chance(50) ? Mispredict : chance(50) ? Replay : NotBranch;
+          next_fl = flush_of(0, pick, kind, 4'(below(16)));
+        end
+        if (fetched > 0 && chance(50)) begin
+          int pick = model.ring[0][first+below(fetched)];
+          next_rs = resolve_of(0, pick, below(2), chance(50));
+        end
+      end
+      flushed = next_fl.valid;
+      retired = next_rt.valid;
+      tick();
+    end
+    tick(8);
+    expect_true(cov_hits[CovErrHandle] == 0 && cov_hits[CovErrOrder] == 0,
+                "valid traffic raised a protocol error");
+    expect_true(cov_hits[CovRetire] > 500, "ring wrapped too few times");
   endtask
 
   // Full-throughput knobs: every thread in `threads` allocates, fetches and retires
@@ -712,28 +1050,36 @@ module tb_ftq;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     enable_delay = below(4);
+    engine_on = 1;
 
-    if (test_name == "throughput") begin
+    if (test_name inside {"full", "flush", "errors", "wrap"}) begin
+      directed = 1;
+      case (test_name)
+        "full":   test_full();
+        "flush":  test_flush();
+        "errors": test_errors();
+        default:  test_wrap();
+      endcase
+      for (int i = 0; i < CovCount; i++) $display("  %-34s %0d", cov_name[i], cov_hits[i]);
+    end else if (test_name == "throughput") begin
       // Each half warms up for 100 cycles and then measures 4,000
-      for (cycle = 0; cycle < 8200; cycle++) begin
-        if (cycle == 0) throughput_phase(4'hF);
-        if (cycle == 4100) begin
+      for (int n = 0; n < 8200; n++) begin
+        if (n == 0) throughput_phase(4'hF);
+        if (n == 4100) begin
           report_throughput("four threads");
           throughput_phase(4'h1);
         end
-        if (cycle % 4100 == 100) begin
+        if (n % 4100 == 100) begin
           transfers_measured = 0;
           cycles_measured = 0;
         end
-        @(negedge clk);
-        step();
+        tick();
       end
       report_throughput("one thread");
     end else begin
-      for (cycle = 0; cycle < cycles; cycle++) begin
-        p_reset = (cycle > 1000 && below(2500) == 0) ? 100 : 0;
-        @(negedge clk);
-        step();
+      for (int n = 0; n < cycles; n++) begin
+        p_reset = (n > 1000 && below(2500) == 0) ? 100 : 0;
+        tick();
       end
       for (int i = 0; i < CovCount; i++) begin
         $display("  %-34s %0d", cov_name[i], cov_hits[i]);

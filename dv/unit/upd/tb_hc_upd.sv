@@ -1314,21 +1314,23 @@ module tb_hc_upd;
 
   task automatic test_random(int unsigned seed, int cycles);
     int phase_cycles = 0;
+    int phase = int'(seed);
     upd_gen_seed(int'(seed));
     use_generator = 1;
     finish_sweep();
     for (int n = 0; n < cycles; n++) begin
       if (phase_cycles == 0) begin
-        int pick = int'(rnd() % 10);
-        phase_cycles = 200 + int'(rnd() % 600);
+        int pick = phase++ % 8;
+        phase_cycles = 200 + int'(rnd() % 500);
         case (pick)
-          0, 1: upd_gen_knobs(60, 12, 30, 0, 0, 1, 20);
-          2: upd_gen_knobs(90, 4, 90, 1, 0, 1, 30);
-          3: upd_gen_knobs(100, 2, 100, 2, 0, 1, 20);
-          4: upd_gen_knobs(70, 8, 100, 2, 0, 1, 20);
-          5: upd_gen_knobs(60, 6, 40, 0, 1, 1, 60);
-          6: upd_gen_knobs(50, 30, 20, 3, 0, 0, 10);
-          default: upd_gen_knobs(40, 8, 40, 1, rnd() % 2, 1, 30);
+          0: upd_gen_knobs(60, 12, 30, 0, 0, 1, 20);
+          1: upd_gen_knobs(90, 4, 90, 1, 0, 1, 30);
+          2: upd_gen_knobs(100, 2, 100, 2, 0, 1, 20);
+          3: upd_gen_knobs(70, 8, 100, 2, 0, 1, 20);
+          4: upd_gen_knobs(60, 6, 40, 0, 1, 1, 60);
+          5: upd_gen_knobs(50, 30, 20, 3, 0, 0, 10);
+          6: upd_gen_knobs(100, 3, 95, 1, 0, 1, 40);
+          default: upd_gen_knobs(40, 8, 40, 1, int'(rnd() % 2), 1, 30);
         endcase
         ctrl_age_en = (rnd() % 4) != 0;
         age_period  = 5'(3 + rnd() % 5);

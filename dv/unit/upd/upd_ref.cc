@@ -1011,16 +1011,20 @@ void upd_gen_cycle(int stall, int stall_before, int *train_valid, int *train_tid
   // Predictions retire in order after a random delay
   if (!sweeping && rng.chance(knobs.retire_percent) && pending.size() < 64) {
     Context &context = pool[rng.below(pool.size())];
+    int64_t last = pending.empty() ? unit.now : pending.back().due;
+    int64_t due = std::max(last + 1, unit.now + 1 + int64_t(rng.below(knobs.delay_limit)));
+
+    // Rows the aging pointer should reach about when the packet writes
     if (unit.aging && (knobs.meet || rng.chance(20))) {
+      unsigned ahead = unsigned(due - unit.now) + 2 + rng.below(3);
       for (unsigned t = 0; t < hc::kTageTables; t++) {
-        unsigned row = std::min(unit.aging_pointer[t] + rng.below(4), hc::kTageRows - 1);
+        unsigned row = std::min(unit.aging_pointer[t] + ahead, hc::kTageRows - 1);
         context.folds.index[t] = fold_for_index(context, t, 2 * row + rng.below(2));
       }
     } else if (rng.chance(3)) {
       context = new_context(&pool[rng.below(pool.size())]);
     }
-    int64_t last = pending.empty() ? unit.now : pending.back().due;
-    pending.push_back({make_retire(context), std::max(last + 1, unit.now + 1 + rng.below(knobs.delay_limit))});
+    pending.push_back({make_retire(context), due});
   }
   Retire retire;
   if (!pending.empty() && pending.front().due <= unit.now) {
