@@ -185,8 +185,13 @@ package ftq_model_pkg;
         r.err_count++;
       end else if (rs.valid) begin
         for (int slot = 0; slot < 2; slot++) begin
-          if (has_slot(rs.handle, slot) && slot_at(rs.handle, slot) == rs.offset &&
-              kept(rs.handle, rs.offset)) begin
+          if (has_slot(
+                  rs.handle, slot
+              ) && slot_at(
+                  rs.handle, slot
+              ) == rs.offset && kept(
+                  rs.handle, rs.offset
+              )) begin
             resolved[rs.handle][slot] = 1;
             taken[rs.handle][slot] = rs.taken;
             r.resolve_applied = 1;

@@ -272,11 +272,11 @@ module tb_ftq;
         p_retire  = 50;
       end
       1: begin  // fill the queue
-        p_alloc   = 100;
-        p_ready   = 90;
+        p_alloc = 100;
+        p_ready = 90;
         p_resolve = 40;
-        p_flush   = 1;
-        p_retire  = 4;
+        p_flush = 1;
+        p_retire = 4;
         p_restart = 0;
         alloc_threads = 4'hF;
       end
@@ -413,8 +413,9 @@ module tb_ftq;
       alloc_ckpt_s3[89+i] = rvc[i];
       alloc_ckpt_s3[91+i] = taken[i];
     end
-    alloc_snap_s3 = 476'({next64(), next64(), next64(), next64(), next64(), next64(), next64(),
-                          next64()});
+    alloc_snap_s3 = 476'({
+      next64(), next64(), next64(), next64(), next64(), next64(), next64(), next64()
+    });
   endfunction
 
   // Resolve, flush and retire of this cycle
@@ -474,8 +475,7 @@ module tb_ftq;
 
     if (chance(p_retire)) begin
       t = pick_thread_with_fetched();
-      if (fl_valid && chance(30) && fl_kind != Restart && model.live(fl_tid, fl_handle))
-        t = fl_tid;
+      if (fl_valid && chance(30) && fl_kind != Restart && model.live(fl_tid, fl_handle)) t = fl_tid;
       if (t >= 0 && !chance(p_error)) begin
         rt_valid  = 1'b1;
         rt_tid    = 2'(t);
@@ -584,12 +584,12 @@ module tb_ftq;
 
   task automatic step();
     result_t       out;
-    bit       [3:0] flush_seen;
-    int             pre_free;
-    int             pre_lowest;
-    int             pre_size     [Threads];
-    bit             first_access;
-    int             candidates   [      $];
+    bit      [3:0] flush_seen;
+    int            pre_free;
+    int            pre_lowest;
+    int            pre_size     [Threads];
+    bit            first_access;
+    int            candidates   [      $];
 
     // Reset in the middle of traffic
     if (rst_n && chance(p_reset)) begin
@@ -668,7 +668,7 @@ module tb_ftq;
       alloc_valid_s3 = 1'b0;
       if (next_alloc >= 0 && pre_free > 0) begin
         alloc_valid_s3 = 1'b1;
-        alloc_tid_s3 = 2'(next_alloc);
+        alloc_tid_s3   = 2'(next_alloc);
         make_block();
       end
       {rs_valid, rs_tid, rs_handle, rs_offset, rs_taken} = {
@@ -707,7 +707,7 @@ module tb_ftq;
           candidates.push_back(t);
         if (candidates.size() > 0) begin
           alloc_valid_s3 = 1'b1;
-          alloc_tid_s3 = 2'(candidates[below(candidates.size())]);
+          alloc_tid_s3   = 2'(candidates[below(candidates.size())]);
           make_block();
         end
       end
@@ -772,7 +772,7 @@ module tb_ftq;
 
   // Every test steps through this one process, so the step is built once
   event stepped;
-  bit   engine_on = 0;
+  bit engine_on = 0;
 
   always @(negedge clk) begin
     if (engine_on) begin
@@ -791,8 +791,19 @@ module tb_ftq;
   endfunction
 
   function automatic flush_t flush_of(int t, int handle, bit [1:0] kind, bit [3:0] offset);
-    return '{1, 2'(t), kind, 6'(handle), offset, 3'(below(6)), chance(50), chance(50),
-             48'(next64()) & ~48'h1};
+    return
+    '{
+        1,
+        2'(t),
+        kind,
+        6'(handle),
+        offset,
+        3'(below(6)),
+        chance(50),
+        chance(50),
+        48'(next64()) & ~48'h1
+    }
+    ;
   endfunction
 
   function automatic retire_t retire_of(int t, int handle);
@@ -825,7 +836,7 @@ module tb_ftq;
                 "thread_entries not 32 for threads 0 and 1");
 
     // An entry freed by a retire is taken by the next allocation, one cycle later
-    handle = model.ring[0][0];
+    handle  = model.ring[0][0];
     next_rt = retire_of(0, handle);
     tick();
     tick();
@@ -837,8 +848,8 @@ module tb_ftq;
 
     // Retires in c and c+1, allocations in c+2 and c+3: the entry freed in
     // c+2 is allocated only in c+3
-    handle = model.ring[0][0];
-    other  = model.ring[1][0];
+    handle  = model.ring[0][0];
+    other   = model.ring[1][0];
     next_rt = retire_of(0, handle);
     tick();
     next_rt = retire_of(1, other);
@@ -847,8 +858,9 @@ module tb_ftq;
     tick();
     next_alloc = 3;
     tick();
-    expect_true(model.ring[3].size() == 2 && model.ring[3][0] == handle &&
-                    model.ring[3][1] == other, "freed entries allocated out of turn");
+    expect_true(
+        model.ring[3].size() == 2 && model.ring[3][0] == handle && model.ring[3][1] == other,
+        "freed entries allocated out of turn");
     tick(4);
   endtask
 
@@ -893,8 +905,8 @@ module tb_ftq;
     while (model.next_block(1) >= 0) tick();
 
     // Replay of A at its last slot, then not-a-branch on B in the next cycle
-    next_fl = flush_of(1, a, Replay, model.has_slot(a, 1) ? model.slot_at(a, 1)
-                                                          : model.slot_at(a, 0));
+    next_fl =
+        flush_of(1, a, Replay, model.has_slot(a, 1) ? model.slot_at(a, 1) : model.slot_at(a, 0));
     tick();
     next_fl = flush_of(1, b, NotBranch, 4'd15);
     tick();
@@ -916,7 +928,7 @@ module tb_ftq;
 
     // Resolve and retire of one block in one cycle
     fill(2, 3);
-    blocks = model.ring[2];
+    blocks  = model.ring[2];
     next_rs = resolve_of(2, blocks[0], 0, 1);
     next_rt = retire_of(2, blocks[0]);
     tick(3);
@@ -946,7 +958,7 @@ module tb_ftq;
     next_ready = 0;
     next_alloc = 0;
     tick(2);
-    blocks = model.ring[0];
+    blocks  = model.ring[0];
 
     // Handle not allocated, of another thread, or not yet fetched
     next_rs = '{1, 2'd0, 6'(model.first_free()), 4'd0, 1'b0};
@@ -968,7 +980,8 @@ module tb_ftq;
     next_fl = flush_of(2, blocks[1], Replay, 4'd2);
     next_rt = retire_of(0, blocks[3]);
     tick(2);
-    expect_true(int'(cov_hits[CovErrSeveral]) > errors_before, "three errors in one cycle not seen");
+    expect_true(int'(cov_hits[CovErrSeveral]) > errors_before,
+                "three errors in one cycle not seen");
 
     // A restart ignores its handle and never errs
     next_fl = flush_of(0, 6'd63, Restart, 4'd9);

@@ -3,7 +3,7 @@
 set -u
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
-build=${BUILD_DIR:-$root/build/unit/upd}
+build=${UPD_BUILD:-$root/build/unit/upd}
 mkdir -p "$build"
 
 tests="loop reuse alloc slots equal full conflict sweep tage wait aging age_period age_enable"

@@ -6,19 +6,51 @@ module tb_hc_upd;
   // Reference model and stimulus
   import "DPI-C" function void upd_ref_reset();
   import "DPI-C" function int upd_ref_step(
-    input int train_valid, input int train_tid, input int train_count, input bit [475:0] snap,
-    input int resolved, input int taken, input int cut_valid, input int cut_offset,
-    input int cut_incl, input int rec_valid, input longint rec, input int age_en,
-    input int age_period, input int btb_rd_en, input int btb_rd_row, input int bim_rd_en,
-    input int bim_rd_row, input int tage_rd_en, input bit [69:0] tage_rd_row,
-    input int btb_wr_en, input int btb_wr_row, input bit [76:0] btb_wr_data,
-    input bit [76:0] btb_wr_mask, input int bim_wr_en, input int bim_wr_row,
-    input longint bim_wr_data, input longint bim_wr_mask, input int tage_wr_en,
-    input bit [69:0] tage_wr_row, input bit [307:0] tage_wr_data, input bit [307:0] tage_wr_mask,
-    input int tage_wr_age, input int sweep_busy, input int age_busy, input int usealt_ctr,
-    input int grant_stall, input int wait_blocked, input int stat_valid, input int stat_tid,
-    input int stat_instr, input int stat_cond, input int stat_misp, input int pkt_enqueue,
-    input int pkt_drop);
+    input int train_valid,
+    input int train_tid,
+    input int train_count,
+    input bit [475:0] snap,
+    input int resolved,
+    input int taken,
+    input int cut_valid,
+    input int cut_offset,
+    input int cut_incl,
+    input int rec_valid,
+    input longint rec,
+    input int age_en,
+    input int age_period,
+    input int btb_rd_en,
+    input int btb_rd_row,
+    input int bim_rd_en,
+    input int bim_rd_row,
+    input int tage_rd_en,
+    input bit [69:0] tage_rd_row,
+    input int btb_wr_en,
+    input int btb_wr_row,
+    input bit [76:0] btb_wr_data,
+    input bit [76:0] btb_wr_mask,
+    input int bim_wr_en,
+    input int bim_wr_row,
+    input longint bim_wr_data,
+    input longint bim_wr_mask,
+    input int tage_wr_en,
+    input bit [69:0] tage_wr_row,
+    input bit [307:0] tage_wr_data,
+    input bit [307:0] tage_wr_mask,
+    input int tage_wr_age,
+    input int sweep_busy,
+    input int age_busy,
+    input int usealt_ctr,
+    input int grant_stall,
+    input int wait_blocked,
+    input int stat_valid,
+    input int stat_tid,
+    input int stat_instr,
+    input int stat_cond,
+    input int stat_misp,
+    input int pkt_enqueue,
+    input int pkt_drop
+  );
   import "DPI-C" function int upd_ref_mismatches();
   import "DPI-C" function void upd_ref_debug(input int on);
   import "DPI-C" function void upd_ref_port_wait_blocks(input int on);
@@ -29,16 +61,37 @@ module tb_hc_upd;
   import "DPI-C" function int upd_ref_buffer_size();
   import "DPI-C" function void upd_gen_seed(input int seed);
   import "DPI-C" function void upd_gen_knobs(
-    input int retire_percent, input int delay_limit, input int read_percent, input int read_mode,
-    input int meet, input int tage_enable, input int perturb);
+    input int retire_percent,
+    input int delay_limit,
+    input int read_percent,
+    input int read_mode,
+    input int meet,
+    input int tage_enable,
+    input int perturb
+  );
   import "DPI-C" function int upd_gen_pending();
   import "DPI-C" function void upd_gen_flush();
   import "DPI-C" function void upd_gen_cycle(
-    input int stall, input int stall_before, output int train_valid, output int train_tid,
-    output int train_count, output bit [475:0] snap, output int resolved, output int taken,
-    output int cut_valid, output int cut_offset, output int cut_incl, output int rec_valid,
-    output longint rec, output int btb_rd_en, output int btb_rd_row, output int bim_rd_en,
-    output int bim_rd_row, output int tage_rd_en, output bit [69:0] tage_rd_row);
+    input int stall,
+    input int stall_before,
+    output int train_valid,
+    output int train_tid,
+    output int train_count,
+    output bit [475:0] snap,
+    output int resolved,
+    output int taken,
+    output int cut_valid,
+    output int cut_offset,
+    output int cut_incl,
+    output int rec_valid,
+    output longint rec,
+    output int btb_rd_en,
+    output int btb_rd_row,
+    output int bim_rd_en,
+    output int bim_rd_row,
+    output int tage_rd_en,
+    output bit [69:0] tage_rd_row
+  );
 
   // Event numbers of the reference model
   localparam int EvEnqueue = 0;
@@ -242,8 +295,8 @@ module tb_hc_upd;
     return snap;
   endfunction
 
-  function automatic bit [57:0] make_rec(bit [1:0] kind, bit [3:0] offset, bit [2:0] rtype,
-                                         bit rvc, bit taken, bit [47:0] pc);
+  function automatic bit [57:0] make_rec(bit [1:0] kind, bit [3:0] offset, bit [2:0] rtype, bit rvc,
+                                         bit taken, bit [47:0] pc);
     return {pc[47:1], taken, rvc, rtype, offset, kind};
   endfunction
 
@@ -278,7 +331,7 @@ module tb_hc_upd;
   int sweep_bim_rows = 0;
   int sweep_tage_rows = 0;
   bit sweep_seen = 0;
-  bit [6:0] age_column_low = '0;
+  bit age_column_low = 0;
   int aging_sweeps = 0;
   int age_cycles = 0;
   int age_rows[7];
@@ -301,8 +354,12 @@ module tb_hc_upd;
 
     // Empty grant cycle after four blocked cycles, and only then
     if (grant_stall !== stall_due)
-      fail($sformatf("grant_stall %b, expected %b after %0d blocked cycles", grant_stall, stall_due,
-                     blocked_run));
+      fail($sformatf(
+           "grant_stall %b, expected %b after %0d blocked cycles",
+           grant_stall,
+           stall_due,
+           blocked_run
+           ));
     if (grant_stall || !wait_blocked) blocked_run = 0;
     else blocked_run++;
     stall_due = blocked_run == HC_WAIT_LIMIT;
@@ -332,25 +389,32 @@ module tb_hc_upd;
     if (age_busy) begin
       age_cycles++;
       for (int t = 0; t < 7; t++) begin
-        bit [21:0] column = age_column_low[0] ? 22'h40 : 22'h80;
+        bit [21:0] column = age_column_low ? 22'h40 : 22'h80;
         bit buffer_write = tage_wr_en[t] && !tage_wr_age[t];
         bit read_here = tage_rd_en_s1 && tage_rd_row_s1[10*t+:10] == 10'(age_rows[t]);
         if (tage_wr_age[t]) begin
           if (!tage_wr_en[t] || tage_wr_row[10*t+:10] != 10'(age_rows[t]) ||
               tage_wr_mask[44*t+:44] != {column, column} || tage_wr_data[44*t+:44] != 44'd0)
-            fail($sformatf("T%0d aging write row %0d mask %h, expected row %0d mask %h", t + 1,
-                           tage_wr_row[10*t+:10], tage_wr_mask[44*t+:44], age_rows[t],
-                           {column, column}));
+            fail($sformatf(
+                 "T%0d aging write row %0d mask %h, expected row %0d mask %h",
+                 t + 1,
+                 tage_wr_row[10*t+:10],
+                 tage_wr_mask[44*t+:44],
+                 age_rows[t],
+                 {
+                   column, column
+                 }
+                 ));
           age_rows[t]++;
           age_waits[t] = 0;
         end else if (age_rows[t] < HC_TAGE_ROWS) begin
-          if (!buffer_write && !read_here) fail($sformatf("T%0d aging write held with a free port",
-                                                          t + 1));
+          if (!buffer_write && !read_here)
+            fail($sformatf("T%0d aging write held with a free port", t + 1));
           age_extra[t]++;
           if (read_here) begin
             age_waits[t]++;
-            if (age_waits[t] > 5) fail($sformatf("T%0d aging write waited %0d cycles for reads",
-                                                 t + 1, age_waits[t]));
+            if (age_waits[t] > 5)
+              fail($sformatf("T%0d aging write waited %0d cycles for reads", t + 1, age_waits[t]));
           end else age_waits[t] = 0;
         end
       end
@@ -365,7 +429,7 @@ module tb_hc_upd;
                   "aging sweep took %0d cycles, bound %0d", age_cycles, bound));
       age_cycles = 0;
       aging_sweeps++;
-      age_column_low = ~age_column_low;
+      age_column_low = !age_column_low;
     end
     if (!age_busy) begin
       for (int t = 0; t < 7; t++) begin
@@ -384,7 +448,7 @@ module tb_hc_upd;
     sweep_btb_rows = 0;
     sweep_bim_rows = 0;
     sweep_tage_rows = 0;
-    age_column_low = '0;
+    age_column_low = 0;
     age_cycles = 0;
     for (int t = 0; t < 7; t++) begin
       age_rows[t]  = 0;
@@ -440,14 +504,14 @@ module tb_hc_upd;
     blocked_log.delete();
   endfunction
 
-  train_t       train_q         [$];
-  bit           use_generator = 0;
-  bit           btb_hold = 0;
-  bit     [9:0] btb_hold_row;
-  bit           bim_hold = 0;
-  bit     [8:0] bim_hold_row;
-  bit           tage_hold = 0;
-  bit    [69:0] tage_hold_rows;
+  train_t        train_q           [$];
+  bit            use_generator = 0;
+  bit            btb_hold = 0;
+  bit     [ 9:0] btb_hold_row;
+  bit            bim_hold = 0;
+  bit     [ 8:0] bim_hold_row;
+  bit            tage_hold = 0;
+  bit     [69:0] tage_hold_rows;
 
   function automatic void drive_inputs();
     train_t t = '{default: 0};
@@ -481,11 +545,11 @@ module tb_hc_upd;
       tage_rd_row_s1 = rows;
     end else begin
       if (train_q.size() > 0 && !sweep_busy) t = train_q.pop_front();
-      btb_rd_en_s0 = btb_hold && !grant_stall;
-      btb_rd_row_s0 = btb_hold ? btb_hold_row : 10'(rnd());
-      bim_rd_en_s0 = bim_hold && !grant_stall;
-      bim_rd_row_s0 = bim_hold ? bim_hold_row : 9'(rnd());
-      tage_rd_en_s1 = tage_hold && !stall_before;
+      btb_rd_en_s0   = btb_hold && !grant_stall;
+      btb_rd_row_s0  = btb_hold ? btb_hold_row : 10'(rnd());
+      bim_rd_en_s0   = bim_hold && !grant_stall;
+      bim_rd_row_s0  = bim_hold ? bim_hold_row : 9'(rnd());
+      tage_rd_en_s1  = tage_hold && !stall_before;
       tage_rd_row_s1 = tage_hold ? tage_hold_rows : {rnd(), rnd(), rnd()};
     end
     train_valid_u2 = t.valid;
@@ -508,18 +572,63 @@ module tb_hc_upd;
       return;
     end
     result = upd_ref_step(
-        train_valid_u2, train_tid_u2, train_count_u2, train_snap_u2, train_resolved_u2,
-        train_taken_u2, train_cut_valid_u2, train_cut_offset_u2, train_cut_incl_u2,
-        train_rec_valid_u2, longint'(train_rec_u2), ctrl_age_en, age_period, btb_rd_en_s0,
-        btb_rd_row_s0, bim_rd_en_s0, bim_rd_row_s0, tage_rd_en_s1, tage_rd_row_s1, btb_wr_en,
-        btb_wr_row, btb_wr_data, btb_wr_mask, bim_wr_en, bim_wr_row, bim_wr_data, bim_wr_mask,
-        tage_wr_en, tage_wr_row, tage_wr_data, tage_wr_mask, tage_wr_age, sweep_busy, age_busy,
-        usealt_ctr, grant_stall, wait_blocked, stat_valid, stat_tid, stat_instr, stat_cond,
-        stat_misp, pkt_enqueue, pkt_drop);
+        train_valid_u2,
+        train_tid_u2,
+        train_count_u2,
+        train_snap_u2,
+        train_resolved_u2,
+        train_taken_u2,
+        train_cut_valid_u2,
+        train_cut_offset_u2,
+        train_cut_incl_u2,
+        train_rec_valid_u2,
+        longint'(train_rec_u2),
+        ctrl_age_en,
+        age_period,
+        btb_rd_en_s0,
+        btb_rd_row_s0,
+        bim_rd_en_s0,
+        bim_rd_row_s0,
+        tage_rd_en_s1,
+        tage_rd_row_s1,
+        btb_wr_en,
+        btb_wr_row,
+        btb_wr_data,
+        btb_wr_mask,
+        bim_wr_en,
+        bim_wr_row,
+        bim_wr_data,
+        bim_wr_mask,
+        tage_wr_en,
+        tage_wr_row,
+        tage_wr_data,
+        tage_wr_mask,
+        tage_wr_age,
+        sweep_busy,
+        age_busy,
+        usealt_ctr,
+        grant_stall,
+        wait_blocked,
+        stat_valid,
+        stat_tid,
+        stat_instr,
+        stat_cond,
+        stat_misp,
+        pkt_enqueue,
+        pkt_drop
+    );
     errors += result;
     if (debug)
-      $display("tb %0d: age_en %b period %0d stat %b/%0d age_busy %b wr_age %b", cycle, ctrl_age_en,
-               age_period, stat_valid, stat_cond, age_busy, tage_wr_age);
+      $display(
+          "tb %0d: age_en %b period %0d stat %b/%0d age_busy %b wr_age %b",
+          cycle,
+          ctrl_age_en,
+          age_period,
+          stat_valid,
+          stat_cond,
+          age_busy,
+          tage_wr_age
+      );
     check_ports();
 
     // Logs
@@ -529,7 +638,7 @@ module tb_hc_upd;
     for (int t = 0; t < 7; t++) begin
       if (!sweep_busy && tage_wr_en[t])
         tage_log.push_back('{cycle, t + 1, tage_wr_row[10*t+:10], tage_wr_data[44*t+:44],
-                             tage_wr_mask[44*t+:44], tage_wr_age[t]});
+                           tage_wr_mask[44*t+:44], tage_wr_age[t]});
     end
     if (pkt_enqueue) enqueue_log.push_back(cycle);
     if (pkt_drop) drop_log.push_back(cycle);
@@ -633,8 +742,17 @@ module tb_hc_upd;
     // A jump whose target moved: the first retire rewrites it, the rest see the record
     clear_logs();
     repeat (10) begin
-      train_q.push_back(with_record(make_train(0, jump_snap), HC_FLUSH_MISPREDICT, 4'd10,
-                                    HC_TYPE_JUMP, 0, 1, 48'h0000_0040_0400));
+      train_q.push_back(with_record(
+                        make_train(
+                            0, jump_snap
+                        ),
+                        HC_FLUSH_MISPREDICT,
+                        4'd10,
+                        HC_TYPE_JUMP,
+                        0,
+                        1,
+                        48'h0000_0040_0400
+                        ));
     end
     drain();
     expect_true(btb_log.size() == 1, $sformatf(
@@ -648,17 +766,20 @@ module tb_hc_upd;
 
   // Repeated miss of one window reuses the way of the first allocation
   task automatic test_reuse();
-    bit [47:0] pc = 48'h0000_0a00_3020;
+    bit [ 47:0] pc = 48'h0000_0a00_3020;
     bit [475:0] snap = make_snap(0, 2'd0, 4'b0000, 77'b0, 4'b0101, 2'b00, 2'b00, pc);
 
     finish_sweep();
     clear_logs();
-    train_q.push_back(with_record(make_train(1, snap), HC_FLUSH_MISPREDICT, 4'd3, HC_TYPE_JUMP, 0,
-                                  1, 48'h0000_0a00_3100));
-    train_q.push_back(with_record(make_train(1, snap), HC_FLUSH_MISPREDICT, 4'd9, HC_TYPE_COND, 1,
-                                  1, 48'h0000_0a00_2f00));
-    train_q.push_back(with_record(make_train(1, snap), HC_FLUSH_MISPREDICT, 4'd12, HC_TYPE_CALL, 0,
-                                  1, 48'h0000_0a20_0000));
+    train_q.push_back(
+        with_record(
+        make_train(1, snap), HC_FLUSH_MISPREDICT, 4'd3, HC_TYPE_JUMP, 0, 1, 48'h0000_0a00_3100));
+    train_q.push_back(
+        with_record(
+        make_train(1, snap), HC_FLUSH_MISPREDICT, 4'd9, HC_TYPE_COND, 1, 1, 48'h0000_0a00_2f00));
+    train_q.push_back(
+        with_record(
+        make_train(1, snap), HC_FLUSH_MISPREDICT, 4'd12, HC_TYPE_CALL, 0, 1, 48'h0000_0a20_0000));
     drain();
     expect_true(btb_log.size() == 3, $sformatf(
                 "reuse wrote the BTB %0d times, expected 3", btb_log.size()));
@@ -685,12 +806,30 @@ module tb_hc_upd;
     finish_sweep();
     clear_logs();
     pc = 48'h0000_0000_1000;
-    train_q.push_back(with_record(make_train(0, make_snap(0, 0, 4'b0101, 77'b0, 0, 0, 0, pc)),
-                                  HC_FLUSH_MISPREDICT, 4'd2, HC_TYPE_JUMP, 0, 1, pc + 48'h200));
+    train_q.push_back(with_record(
+                      make_train(
+                          0, make_snap(0, 0, 4'b0101, 77'b0, 0, 0, 0, pc)
+                      ),
+                      HC_FLUSH_MISPREDICT,
+                      4'd2,
+                      HC_TYPE_JUMP,
+                      0,
+                      1,
+                      pc + 48'h200
+                      ));
     for (int k = 0; k < 6; k++) begin
       pc = 48'h0000_0000_2000 + 48'(k * 32);
-      train_q.push_back(with_record(make_train(0, make_snap(0, 0, 4'b1111, 77'b0, 0, 0, 0, pc)),
-                                    HC_FLUSH_MISPREDICT, 4'd5, HC_TYPE_CALL, 1, 1, pc + 48'h40));
+      train_q.push_back(with_record(
+                        make_train(
+                            0, make_snap(0, 0, 4'b1111, 77'b0, 0, 0, 0, pc)
+                        ),
+                        HC_FLUSH_MISPREDICT,
+                        4'd5,
+                        HC_TYPE_CALL,
+                        1,
+                        1,
+                        pc + 48'h40
+                        ));
     end
     drain();
     expect_true(btb_log.size() == 7, $sformatf(
@@ -707,11 +846,29 @@ module tb_hc_upd;
     // Two windows on one set with stale snapshots: the record makes way 0 valid
     clear_logs();
     pc = 48'h0000_0000_6000;
-    train_q.push_back(with_record(make_train(3, make_snap(0, 0, 4'b0000, 77'b0, 0, 0, 0, pc)),
-                                  HC_FLUSH_MISPREDICT, 4'd1, HC_TYPE_JUMP, 0, 1, pc + 48'h80));
+    train_q.push_back(with_record(
+                      make_train(
+                          3, make_snap(0, 0, 4'b0000, 77'b0, 0, 0, 0, pc)
+                      ),
+                      HC_FLUSH_MISPREDICT,
+                      4'd1,
+                      HC_TYPE_JUMP,
+                      0,
+                      1,
+                      pc + 48'h80
+                      ));
     pc = pc + 48'h0001_0000_8000;
-    train_q.push_back(with_record(make_train(3, make_snap(0, 0, 4'b0000, 77'b0, 0, 0, 0, pc)),
-                                  HC_FLUSH_MISPREDICT, 4'd1, HC_TYPE_JUMP, 0, 1, pc + 48'h80));
+    train_q.push_back(with_record(
+                      make_train(
+                          3, make_snap(0, 0, 4'b0000, 77'b0, 0, 0, 0, pc)
+                      ),
+                      HC_FLUSH_MISPREDICT,
+                      4'd1,
+                      HC_TYPE_JUMP,
+                      0,
+                      1,
+                      pc + 48'h80
+                      ));
     drain();
     expect_true(btb_log.size() == 2 && btb_log[0].row == btb_log[1].row, "two windows on one set");
     if (btb_log.size() == 2)
@@ -722,8 +879,15 @@ module tb_hc_upd;
   // Not-a-branch removal, target rewrite and unstorable targets
   task automatic test_slots();
     bit [47:0] pc = 48'h0000_0300_0100;
-    bit [76:0] entry = make_entry(1, pc, make_slot(4'd9, HC_TYPE_JUMP, 0, 2'b01, 20'h00400),
-                                  make_slot(4'd5, HC_TYPE_COND, 0, 2'b00, 20'h00180));
+    bit [76:0] entry = make_entry(
+        1,
+        pc,
+        make_slot(
+            4'd9, HC_TYPE_JUMP, 0, 2'b01, 20'h00400
+        ),
+        make_slot(
+            4'd5, HC_TYPE_COND, 0, 2'b00, 20'h00180)
+    );
     bit [475:0] snap = make_snap(1, 2'd2, 4'b0100, entry, 4'b0101, 2'b10, 2'b11, pc);
     bit [47:0] far = 48'h0000_4000_0000;
     train_t t;
@@ -732,10 +896,10 @@ module tb_hc_upd;
 
     // Not a branch at slot 1, then at an offset without a slot
     clear_logs();
-    train_q.push_back(with_record(make_train(1, snap), HC_FLUSH_NOTBRANCH, 4'd9, 0, 0, 0,
-                                  pc + 48'h14));
-    train_q.push_back(with_record(make_train(1, snap), HC_FLUSH_NOTBRANCH, 4'd7, 0, 0, 0,
-                                  pc + 48'h10));
+    train_q.push_back(with_record(
+                      make_train(1, snap), HC_FLUSH_NOTBRANCH, 4'd9, 0, 0, 0, pc + 48'h14));
+    train_q.push_back(with_record(
+                      make_train(1, snap), HC_FLUSH_NOTBRANCH, 4'd7, 0, 0, 0, pc + 48'h10));
     drain();
     expect_true(btb_log.size() == 1, "not-a-branch writes once");
     if (btb_log.size() > 0) begin
@@ -747,14 +911,32 @@ module tb_hc_upd;
     // Target rewrite, then an unstorable target, on fresh windows
     for (int k = 0; k < 4; k++) begin
       bit [47:0] window = pc + 48'(64 * (k + 1));
-      bit [76:0] e = make_entry(1, window, make_slot(4'd11, HC_TYPE_RET, 1, 2'b00, 20'h00020),
-                                make_slot(4'd4, HC_TYPE_JUMP, 0, 2'b00, 20'h00180));
+      bit [76:0] e = make_entry(
+          1,
+          window,
+          make_slot(
+              4'd11, HC_TYPE_RET, 1, 2'b00, 20'h00020
+          ),
+          make_slot(
+              4'd4, HC_TYPE_JUMP, 0, 2'b00, 20'h00180)
+      );
       bit [475:0] s = make_snap(1, 2'd0, 4'b0001, e, 4'b0101, 2'b00, 2'b01, window);
       clear_logs();
       case (k)
         0:
-        t = with_record(make_train(1, s), HC_FLUSH_MISPREDICT, 4'd4, HC_TYPE_JUMP, 0, 1,
-                        {window[47:21], 21'h0600});
+        t = with_record(
+            make_train(
+                1, s
+            ),
+            HC_FLUSH_MISPREDICT,
+            4'd4,
+            HC_TYPE_JUMP,
+            0,
+            1,
+            {
+              window[47:21], 21'h0600
+            }
+        );
         1: t = with_record(make_train(1, s), HC_FLUSH_MISPREDICT, 4'd4, HC_TYPE_JUMP, 0, 1, far);
         2:
         t = with_record(make_train(1, s), HC_FLUSH_MISPREDICT, 4'd11, HC_TYPE_RET, 1, 1,
@@ -767,8 +949,10 @@ module tb_hc_upd;
       drain();
       case (k)
         0:
-        expect_true(btb_log.size() == 1 && btb_log[0].mask == 77'h3FFFFFF &&
-                        btb_log[0].data[19:0] == 20'h00300, "target rewrite");
+        expect_true(
+            btb_log.size() == 1 && btb_log[0].mask == 77'h3FFFFFF &&
+                        btb_log[0].data[19:0] == 20'h00300,
+            "target rewrite");
         1:
         expect_true(btb_log.size() == 1 && btb_log[0].mask == (77'b1 << 30) && !btb_log[0].data[30],
                     "unstorable rewrite clears the slot");
@@ -776,21 +960,39 @@ module tb_hc_upd;
         expect_true(btb_log.size() == 1 && btb_log[0].mask == (77'h3FFFFFF << 31),
                     "return target is rewritten");
         default:
-        expect_true(btb_log.size() == 1 && btb_log[0].mask == (77'h3FFFFFF << 31) &&
-                        btb_log[0].data[56:54] == HC_TYPE_IND, "type change rewrites");
+        expect_true(
+            btb_log.size() == 1 && btb_log[0].mask == (77'h3FFFFFF << 31) &&
+                        btb_log[0].data[56:54] == HC_TYPE_IND,
+            "type change rewrites");
       endcase
     end
 
     // Unstorable insert and allocation, and a not-taken miss, write nothing
     clear_logs();
-    train_q.push_back(with_record(make_train(1, snap), HC_FLUSH_MISPREDICT, 4'd13, HC_TYPE_JUMP, 0,
-                                  1, far));
     train_q.push_back(with_record(
-                      make_train(2, make_snap(0, 0, 4'b0000, 77'b0, 0, 0, 0, pc + 48'h800)),
-                      HC_FLUSH_MISPREDICT, 4'd1, HC_TYPE_CALL, 0, 1, far));
+                      make_train(1, snap), HC_FLUSH_MISPREDICT, 4'd13, HC_TYPE_JUMP, 0, 1, far));
     train_q.push_back(with_record(
-                      make_train(2, make_snap(0, 0, 4'b0000, 77'b0, 0, 0, 0, pc + 48'h900)),
-                      HC_FLUSH_MISPREDICT, 4'd1, HC_TYPE_COND, 0, 0, pc + 48'h904));
+                      make_train(
+                          2, make_snap(0, 0, 4'b0000, 77'b0, 0, 0, 0, pc + 48'h800)
+                      ),
+                      HC_FLUSH_MISPREDICT,
+                      4'd1,
+                      HC_TYPE_CALL,
+                      0,
+                      1,
+                      far
+                      ));
+    train_q.push_back(with_record(
+                      make_train(
+                          2, make_snap(0, 0, 4'b0000, 77'b0, 0, 0, 0, pc + 48'h900)
+                      ),
+                      HC_FLUSH_MISPREDICT,
+                      4'd1,
+                      HC_TYPE_COND,
+                      0,
+                      0,
+                      pc + 48'h904
+                      ));
     drain();
     expect_true(btb_log.size() == 0 && bim_log.size() == 0 && enqueue_log.size() == 0,
                 "unstorable and not-taken records write nothing");
@@ -799,14 +1001,22 @@ module tb_hc_upd;
   // Equal slot offsets: an insert replaces slot 1
   task automatic test_equal();
     bit [47:0] pc = 48'h0000_0500_0200;
-    bit [76:0] entry = make_entry(3, pc, make_slot(4'd6, HC_TYPE_JUMP, 0, 2'b00, 20'h00240),
-                                  make_slot(4'd6, HC_TYPE_COND, 0, 2'b00, 20'h00180));
+    bit [76:0] entry = make_entry(
+        3,
+        pc,
+        make_slot(
+            4'd6, HC_TYPE_JUMP, 0, 2'b00, 20'h00240
+        ),
+        make_slot(
+            4'd6, HC_TYPE_COND, 0, 2'b00, 20'h00180)
+    );
     bit [475:0] snap = make_snap(1, 2'd1, 4'b0010, entry, 4'b0101, 2'b00, 2'b01, pc);
 
     finish_sweep();
     clear_logs();
-    train_q.push_back(with_record(make_train(3, snap), HC_FLUSH_MISPREDICT, 4'd3, HC_TYPE_JUMP, 0,
-                                  1, {pc[47:21], 21'h0500}));
+    train_q.push_back(
+        with_record(
+        make_train(3, snap), HC_FLUSH_MISPREDICT, 4'd3, HC_TYPE_JUMP, 0, 1, {pc[47:21], 21'h0500}));
     drain();
     expect_true(btb_log.size() == 1, "insert beside equal offsets writes once");
     if (btb_log.size() > 0) begin
@@ -820,8 +1030,17 @@ module tb_hc_upd;
   // Buffer full behind a held row: later packets drop and leave no record
   function automatic train_t stale_rewrite(bit [47:0] window, bit [1:0] way);
     bit [76:0] e = make_entry(0, window, 31'b0, make_slot(4'd8, HC_TYPE_JUMP, 0, 2'b00, 20'h00010));
-    return with_record(make_train(0, make_snap(1, way, 4'b1111, e, 4'b0101, 2'b00, 2'b01, window)),
-                       HC_FLUSH_MISPREDICT, 4'd8, HC_TYPE_JUMP, 0, 1, window + 48'h100);
+    return with_record(
+        make_train(
+            0, make_snap(1, way, 4'b1111, e, 4'b0101, 2'b00, 2'b01, window)
+        ),
+        HC_FLUSH_MISPREDICT,
+        4'd8,
+        HC_TYPE_JUMP,
+        0,
+        1,
+        window + 48'h100
+    );
   endfunction
 
   task automatic test_full();
@@ -829,8 +1048,16 @@ module tb_hc_upd;
     bit [47:0] other = 48'h0000_0000_5000;
     bit [47:0] lone = 48'h0000_0000_7000;
     train_t allocation = with_record(
-        make_train(0, make_snap(0, 0, 4'b1111, 77'b0, 0, 0, 0, lone)), HC_FLUSH_MISPREDICT, 4'd2,
-        HC_TYPE_JUMP, 0, 1, lone + 48'h100);
+        make_train(
+            0, make_snap(0, 0, 4'b1111, 77'b0, 0, 0, 0, lone)
+        ),
+        HC_FLUSH_MISPREDICT,
+        4'd2,
+        HC_TYPE_JUMP,
+        0,
+        1,
+        lone + 48'h100
+    );
 
     finish_sweep();
     clear_logs();
@@ -842,8 +1069,10 @@ module tb_hc_upd;
     run_cycles(40);
     btb_hold = 0;
     expect_true(enqueue_log.size() + drop_log.size() == 8, $sformatf(
-                "%0d packets enqueued and %0d dropped, expected 8 in all", enqueue_log.size(),
-                drop_log.size()));
+                "%0d packets enqueued and %0d dropped, expected 8 in all",
+                enqueue_log.size(),
+                drop_log.size()
+                ));
     expect_true(drop_log.size() > 0, "a full buffer dropped nothing");
 
     // The held set only gives way in the empty grant cycles, oldest way first
@@ -857,8 +1086,8 @@ module tb_hc_upd;
                     "held set write %0d in order", held_writes));
         held_writes++;
       end
-      expect_true(held_writes == 4, $sformatf("%0d writes to the held set, expected 4",
-                                               held_writes));
+      expect_true(held_writes == 4, $sformatf("%0d writes to the held set, expected 4", held_writes
+                  ));
     end
 
     // The same packets again with the row free: none is dropped
@@ -884,8 +1113,9 @@ module tb_hc_upd;
     clear_logs();
     btb_hold = 1;
     btb_hold_row = row;
-    train_q.push_back(with_record(make_train(0, snap), HC_FLUSH_MISPREDICT, 4'd9, HC_TYPE_COND, 0,
-                                  1, pc + 48'h40));
+    train_q.push_back(
+        with_record(make_train(0, snap), HC_FLUSH_MISPREDICT, 4'd9, HC_TYPE_COND, 0, 1, pc + 48'h40
+        ));
     run_cycles(3);
     expect_true(enqueue_log.size() == 1, "packet enqueued");
     expect_true(bim_log.size() == 1 && btb_log.size() == 0,
@@ -921,7 +1151,7 @@ module tb_hc_upd;
 
   // Sweep after reset, reset in mid-traffic, and the first retire after it
   task automatic test_sweep();
-    bit [47:0] pc = 48'h0000_0077_0040;
+    bit [ 47:0] pc = 48'h0000_0077_0040;
     bit [475:0] miss = make_snap(0, 0, 4'b1111, 77'b0, 0, 0, 0, pc);
 
     // First sweep, seen at the ports
@@ -934,10 +1164,12 @@ module tb_hc_upd;
     // Packets held behind a read, then a reset
     btb_hold = 1;
     btb_hold_row = set_of(pc, 0);
-    train_q.push_back(with_record(make_train(0, miss), HC_FLUSH_MISPREDICT, 4'd3, HC_TYPE_JUMP, 0,
-                                  1, pc + 48'h100));
-    train_q.push_back(with_record(make_train(0, miss), HC_FLUSH_MISPREDICT, 4'd7, HC_TYPE_JUMP, 0,
-                                  1, pc + 48'h200));
+    train_q.push_back(
+        with_record(make_train(0, miss), HC_FLUSH_MISPREDICT, 4'd3, HC_TYPE_JUMP, 0, 1, pc + 48'h100
+        ));
+    train_q.push_back(
+        with_record(make_train(0, miss), HC_FLUSH_MISPREDICT, 4'd7, HC_TYPE_JUMP, 0, 1, pc + 48'h200
+        ));
     run_cycles(5);
     expect_true(enqueue_log.size() > 0, "packets enqueued before reset");
     clear_logs();
@@ -949,8 +1181,9 @@ module tb_hc_upd;
                 "old packets wrote after reset");
 
     // The first retire after the sweep sees no record and the seed LFSR
-    train_q.push_back(with_record(make_train(0, miss), HC_FLUSH_MISPREDICT, 4'd7, HC_TYPE_JUMP, 0,
-                                  1, pc + 48'h200));
+    train_q.push_back(
+        with_record(make_train(0, miss), HC_FLUSH_MISPREDICT, 4'd7, HC_TYPE_JUMP, 0, 1, pc + 48'h200
+        ));
     drain();
     expect_true(btb_log.size() == 1 && btb_log[0].mask == '1 && btb_log[0].en == 4'b0010,
                 "allocation after reset uses the seed");
@@ -967,8 +1200,9 @@ module tb_hc_upd;
   function automatic bit [475:0] tage_snap(bit [1:0] tid, bit [21:0] entries[7], bit [2:0] provider,
                                            bit [2:0] alternate, bit pdir, bit adir, bit newp,
                                            bit fdir, bit [10:0] index_base);
-    bit [76:0] entry = make_entry(tid, tage_pc, 31'b0, make_slot(4'd4, HC_TYPE_COND, 0, 2'b00,
-                                                                 20'h00300));
+    bit [76:0] entry = make_entry(
+        tid, tage_pc, 31'b0, make_slot(4'd4, HC_TYPE_COND, 0, 2'b00, 20'h00300)
+    );
     bit [475:0] snap = make_snap(1, 2'd0, 4'b0001, entry, 4'b0101, 2'b00, 2'b01, tage_pc);
     snap[HC_SN_TAGE_EN_BIT] = 1'b1;
     snap[HC_SN_PROV_LSB+:3] = provider;
@@ -1093,8 +1327,9 @@ module tb_hc_upd;
     run_cycles(20);
     tage_hold = 0;
     expect_true(tage_log.size() == 1 && tage_log[0].table_number == 5, "T5 write went once");
-    expect_true(blocked_log.size() >= 4 && stall_log.size() >= 1, $sformatf(
-                "%0d blocked cycles and %0d empty grant cycles", blocked_log.size(), stall_log.size()));
+    expect_true(
+        blocked_log.size() >= 4 && stall_log.size() >= 1, $sformatf(
+        "%0d blocked cycles and %0d empty grant cycles", blocked_log.size(), stall_log.size()));
     if (blocked_log.size() >= 4 && stall_log.size() >= 1 && tage_log.size() == 1) begin
       first_blocked = blocked_log[0];
       expect_true(stall_log[0] == first_blocked + 4, "empty grant cycle after four blocked cycles");
@@ -1114,8 +1349,8 @@ module tb_hc_upd;
     t.taken = 2'b00;
     train_q.push_back(t);
     run_cycles(30);
-    btb_hold = 0;
-    bim_hold = 0;
+    btb_hold  = 0;
+    bim_hold  = 0;
     tage_hold = 0;
     expect_true(btb_log.size() == 1 && bim_log.size() == 1, "held packet wrote BTB and bimodal");
     expect_true(upd_ref_max_wait(0) <= 6, "a write waited over six cycles");
@@ -1132,7 +1367,7 @@ module tb_hc_upd;
     finish_sweep();
     clear_logs();
     ctrl_age_en = 1;
-    age_period = 5'd1;
+    age_period  = 5'd1;
 
     // T2 provides against T1 and is wrong, so every retire allocates in T3 or T4
     for (int k = 0; k < 7; k++) entries[k] = HC_TE_INIT;
@@ -1195,7 +1430,7 @@ module tb_hc_upd;
 
     finish_sweep();
     ctrl_age_en = 1;
-    age_period = 5'd18;
+    age_period  = 5'd18;
     for (int k = 0; k < 7; k++) entries[k] = HC_TE_INIT;
     snap = tage_snap(2, entries, 3'd0, 3'd0, 1'b0, 1'b0, 1'b0, 1'b0, 11'd77);
     for (int k = 0; k < 5; k++) begin
@@ -1266,7 +1501,7 @@ module tb_hc_upd;
     run_cycles(4);
     expect_true(!age_busy, "aging sweep with AGE_EN clear");
     ctrl_age_en = 1;
-    age_period = HC_AGE_PERIOD_RESET;
+    age_period  = HC_AGE_PERIOD_RESET;
   endtask
 
   // AGE_EN is sampled in the cycle of the retire
@@ -1276,7 +1511,7 @@ module tb_hc_upd;
 
     finish_sweep();
     ctrl_age_en = 1;
-    age_period = 5'd2;
+    age_period  = 5'd2;
     for (int k = 0; k < 7; k++) entries[k] = HC_TE_INIT;
     t = make_train(2, tage_snap(2, entries, 3'd0, 3'd0, 1'b0, 1'b0, 1'b0, 1'b0, 11'd77));
     t.resolved = 2'b01;
@@ -1385,35 +1620,35 @@ module tb_hc_upd;
     upd_ref_port_wait_blocks($test$plusargs("port_wait_blocks"));
 
     ctrl_age_en = 1;
-    age_period = HC_AGE_PERIOD_RESET;
+    age_period  = HC_AGE_PERIOD_RESET;
     @(tick);
     apply_reset(3);
 
     case (name)
-      "loop":     test_loop();
-      "reuse":    test_reuse();
-      "alloc":    test_alloc();
-      "slots":    test_slots();
-      "equal":    test_equal();
-      "full":     test_full();
-      "conflict": test_conflict();
-      "sweep":    test_sweep();
-      "tage":     test_tage();
-      "wait":     test_wait();
-      "aging":    test_aging();
+      "loop":       test_loop();
+      "reuse":      test_reuse();
+      "alloc":      test_alloc();
+      "slots":      test_slots();
+      "equal":      test_equal();
+      "full":       test_full();
+      "conflict":   test_conflict();
+      "sweep":      test_sweep();
+      "tage":       test_tage();
+      "wait":       test_wait();
+      "aging":      test_aging();
       "age_period": test_age_period();
       "age_enable": test_age_enable();
       "random": begin
         test_random(seed, cycles);
         for (int i = 0; i < upd_ref_events(); i++)
-          $display("  %-28s %0d", upd_ref_event_name(i), upd_ref_event(i));
+        $display("  %-28s %0d", upd_ref_event_name(i), upd_ref_event(i));
         $display("  longest buffer wait %0d, longest aging wait %0d", upd_ref_max_wait(0),
                  upd_ref_max_wait(1));
         foreach (required[i])
-          if (upd_ref_event(required[i]) == 0)
-            fail($sformatf("random run never reached: %s", upd_ref_event_name(required[i])));
+        if (upd_ref_event(required[i]) == 0)
+          fail($sformatf("random run never reached: %s", upd_ref_event_name(required[i])));
       end
-      default: fail($sformatf("unknown test %s", name));
+      default:      fail($sformatf("unknown test %s", name));
     endcase
 
     if (upd_ref_mismatches() != 0 && errors == 0) errors = upd_ref_mismatches();

@@ -251,8 +251,12 @@ const char *const kEventName[kEvents] = {
     "aging trigger while running"};
 
 // Cycle model of hc_upd
-extern bool debug;
-extern bool port_wait_blocks;
+bool debug = false;
+
+// The specification leaves open whether an aging write that finds its port
+// taken by the buffer and its row read counts as blocked. The top-level model
+// says no, which is the default here, and +port_wait_blocks says yes.
+bool port_wait_blocks = false;
 
 class Unit {
  public:
@@ -315,8 +319,6 @@ class Unit {
 
 Unit unit;
 int mismatch_total = 0;
-bool debug = false;
-bool port_wait_blocks = false;
 
 int Unit::mismatch(const std::string &what, const std::string &expected,
                    const std::string &seen_text) {
@@ -953,9 +955,6 @@ int upd_ref_mismatches() { return mismatch_total; }
 
 void upd_ref_debug(int on) { debug = on != 0; }
 
-// The specification leaves open whether an aging write that finds both its
-// port taken by the buffer and its row read counts as blocked. The top-level
-// model says no, which is the default here.
 void upd_ref_port_wait_blocks(int on) { port_wait_blocks = on != 0; }
 
 long long upd_ref_event(int index) {
