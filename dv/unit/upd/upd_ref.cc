@@ -260,7 +260,14 @@ bool port_wait_blocks = false;
 
 class Unit {
  public:
-  void reset() { *this = Unit(); }
+  // Event counts and the longest waits are kept across a reset
+  void reset() {
+    Unit fresh;
+    std::copy(std::begin(events), std::end(events), std::begin(fresh.events));
+    fresh.max_buffer_wait = max_buffer_wait;
+    fresh.max_aging_wait = max_aging_wait;
+    *this = fresh;
+  }
 
   int step(const Retire &retire, bool age_enable, unsigned age_period, const Reads &reads,
            const Ports &seen);
