@@ -192,6 +192,7 @@ module tb_ftq;
     CovFlushTransfer,
     CovReset,
     CovFirstAccess,
+    CovRetireOnTransfer,
     CovCount
   } cov_t;
 
@@ -215,7 +216,8 @@ module tb_ftq;
       "resolve dropped by flush",
       "flush and transfer of one thread",
       "reset in traffic",
-      "access in first enabled cycle"
+      "access in first enabled cycle",
+      "resolve and retire in the transfer cycle"
   };
   longint cov_hits[CovCount];
 
@@ -730,6 +732,21 @@ module tb_ftq;
       cov_hits[CovTransfer]++;
       transfers_measured++;
       if (fl_valid && fl_tid == ft_tid) cov_hits[CovFlushTransfer]++;
+
+      // A block is live from the cycle of its transfer, so it can be resolved
+      // and retired in that cycle
+      if (directed && on_transfer && model.ring[ft_tid][0] == int'(ft_handle)) begin
+        rs_valid  = model.has_slot(ft_handle, 0);
+        rs_tid    = ft_tid;
+        rs_handle = ft_handle;
+        rs_offset = model.slot_at(ft_handle, 0);
+        rs_taken  = 1'b1;
+        rt_valid  = 1'b1;
+        rt_tid    = ft_tid;
+        rt_handle = ft_handle;
+        on_transfer = 0;
+        cov_hits[CovRetireOnTransfer]++;
+      end
     end
     cycles_measured++;
 
@@ -763,6 +780,7 @@ module tb_ftq;
 
   // Directed stimulus for the next step
   bit directed = 0;
+  bit on_transfer = 0;
   bit [3:0] next_hold = 4'b0000;
   bit next_ready = 1'b1;
   int next_alloc = -1;
@@ -941,6 +959,16 @@ module tb_ftq;
     expect_true(model.ring[2].size() == 0, "restart left blocks");
     expect_true(cov_hits[CovErrHandle] > 0, "retire after a same-cycle restart was not an error");
 
+    // Resolve and retire in the cycle of the transfer
+    next_ready = 0;
+    next_alloc = 2;
+    tick(3);
+    on_transfer = 1;
+    next_ready  = 1;
+    tick(4);
+    expect_true(cov_hits[CovRetireOnTransfer] == 1 && model.ring[2].size() == 0,
+                "no retire in the cycle of the transfer");
+
     // Flush of a thread in the cycle it transfers a block
     fill(3, 2);
     next_alloc = 3;
@@ -1096,7 +1124,7 @@ module tb_ftq;
       end
       for (int i = 0; i < CovCount; i++) begin
         $display("  %-34s %0d", cov_name[i], cov_hits[i]);
-        if (cov_hits[i] == 0 && !(i == CovReset && cycles < 5000))
+        if (cov_hits[i] == 0 && i != CovRetireOnTransfer && !(i == CovReset && cycles < 5000))
           fail($sformatf("event never reached: %s", cov_name[i]));
       end
     end
