@@ -113,6 +113,7 @@ module tb_hc_upd;
   localparam int EvRecordAged = 16;
   localparam int EvAgingMeet = 17;
   localparam int EvTriggerRunning = 18;
+  localparam int EvRecordSameCycle = 19;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -1601,7 +1602,8 @@ module tb_hc_upd;
       EvAgingEnd,
       EvAgingReadWait,
       EvAgingPortWait,
-      EvAgingMeet
+      EvAgingMeet,
+      EvRecordSameCycle
   };
 
   initial begin

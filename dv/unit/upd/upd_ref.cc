@@ -240,6 +240,7 @@ enum Event : unsigned {
   kRecordAged,
   kAgingMeet,
   kTriggerWhileRunning,
+  kRecordSameCycle,
   kEvents
 };
 
@@ -248,7 +249,7 @@ const char *const kEventName[kEvents] = {
     "tagged allocation", "use-alternate change", "LFSR step", "tagged base from a record",
     "blocked cycle",   "grant_stall",   "aging start",       "aging end",       "aging write",
     "aging read wait", "aging port wait", "record aged",     "aging meets allocation",
-    "aging trigger while running"};
+    "aging trigger while running", "record pushed as its row ages"};
 
 // Cycle model of hc_upd
 bool debug = false;
@@ -648,6 +649,8 @@ int Unit::step(const Retire &retire, bool age_enable, unsigned age_period, const
     if (recent_.tage(row.first, 2 * row.second) || recent_.tage(row.first, 2 * row.second + 1)) {
       events[kRecordAged]++;
     }
+    const hc::TageWrite &accepted = buffer.empty() ? hc::TageWrite() : buffer.back().packet.tage[row.first];
+    if (e.enqueue && accepted.valid && accepted.row() == row.second) events[kRecordSameCycle]++;
     recent_.clear_column(row.first, row.second, aging_column, now);
   }
 
@@ -1022,7 +1025,7 @@ void upd_gen_cycle(int stall, int stall_before, int *train_valid, int *train_tid
 
     // Rows the aging pointer should reach about when the packet writes
     if (unit.aging && (knobs.meet || rng.chance(20))) {
-      unsigned ahead = unsigned(due - unit.now) + 2 + rng.below(3);
+      unsigned ahead = unsigned(due - unit.now) + 1 + rng.below(4);
       for (unsigned t = 0; t < hc::kTageTables; t++) {
         unsigned row = std::min(unit.aging_pointer[t] + ahead, hc::kTageRows - 1);
         context.folds.index[t] = fold_for_index(context, t, 2 * row + rng.below(2));
