@@ -1477,8 +1477,16 @@ module tb_hc_upd;
     expect_true(age_busy, "aging sweep not running in the cycle after the compare");
     while (age_busy) run_cycles(1);
 
+    // With AGE_EN clear nothing is counted
+    ctrl_age_en = 0;
+    for (int k = 0; k < 8; k++) train_q.push_back(t);
+    drain();
+    run_cycles(4);
+    expect_true(!age_busy, "aging sweep with AGE_EN clear");
+    ctrl_age_en = 1;
+
     // A retire without a conditional branch adds nothing and compares nothing
-    age_period = 5'd18;
+    age_period  = 5'd18;
     for (int k = 0; k < 5; k++) train_q.push_back(t);
     drain();
     age_period = 5'd2;
@@ -1494,15 +1502,7 @@ module tb_hc_upd;
     run_cycles(2);
     expect_true(age_busy, "aging sweep did not start at the next conditional branch");
     while (age_busy) run_cycles(1);
-
-    // With AGE_EN clear nothing is counted
-    ctrl_age_en = 0;
-    for (int k = 0; k < 8; k++) train_q.push_back(t);
-    drain();
-    run_cycles(4);
-    expect_true(!age_busy, "aging sweep with AGE_EN clear");
-    ctrl_age_en = 1;
-    age_period  = HC_AGE_PERIOD_RESET;
+    age_period = HC_AGE_PERIOD_RESET;
   endtask
 
   // AGE_EN is sampled in the cycle of the retire
