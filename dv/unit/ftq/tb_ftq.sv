@@ -800,8 +800,14 @@ module tb_ftq;
     end
   end
 
+  // A directed test that waits on the design for too long ends as a failure
   task automatic tick(int count = 1);
     repeat (count) @(stepped);
+    if (directed && cycle > 20000) begin
+      fail("directed test did not finish within 20,000 cycles");
+      $display("TEST FAILED %s seed %0d: %0d errors", test_name, seed, failures);
+      $finish;
+    end
   endtask
 
   function automatic resolve_t resolve_of(int t, int handle, int slot, bit taken);

@@ -664,8 +664,14 @@ module tb_hc_upd;
     stall_before = grant_stall;
   end
 
+  // A test that waits on the design for too long ends as a failure
   task automatic run_cycles(int count);
     repeat (count) @(tick);
+    if (cycle > 200000) begin
+      fail("test did not finish within 200,000 cycles");
+      $display("RESULT timeout FAIL (%0d errors)", errors);
+      $finish;
+    end
   endtask
 
   task automatic apply_reset(int cycles);
