@@ -758,6 +758,9 @@ int Model::end_cycle() {
     bool finished = true;
     for (unsigned table = 0; table < kTageTables; table++) {
       if (age_done(table)) continue;
+      // A read of the pointer's row makes the cycle blocked even when the
+      // buffer holds the port
+      if (tage_written_[table] == 1 + kSourceBuffer && read_row(table, age_pointer_[table])) blocked = true;
       if (!tage_written_[table]) {
         if (read_row(table, age_pointer_[table])) {
           blocked = true;

@@ -34,11 +34,11 @@ module hc_upd_age (
 
   // Retired conditional branches
   // The count is compared against the period after this block's branches
-  // are added, and only in cycles that count a retired block.
+  // are added, and only when the block adds to it.
   reg  [COUNT_W-1:0] branch_count;
   wire [COUNT_W-1:0] branch_count_next = branch_count + {{(COUNT_W - 2) {1'b0}}, stat_cond};
   wire [COUNT_W-1:0] period_limit = {{(COUNT_W - 1) {1'b0}}, 1'b1} << age_period;
-  wire               counting = ctrl_age_en & stat_valid;
+  wire               counting = ctrl_age_en & stat_valid & (|stat_cond);
   wire               period_reached = counting & (branch_count_next >= period_limit);
 
   always @(posedge clk or negedge rst_n) begin

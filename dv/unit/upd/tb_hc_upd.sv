@@ -1625,7 +1625,7 @@ module tb_hc_upd;
     upd_gen_seed(int'(seed));
     debug = $test$plusargs("debug");
     upd_ref_debug(debug);
-    upd_ref_port_wait_blocks($test$plusargs("port_wait_blocks"));
+    upd_ref_port_wait_blocks(!$test$plusargs("port_wait_blocks=0"));
 
     ctrl_age_en = 1;
     age_period  = HC_AGE_PERIOD_RESET;

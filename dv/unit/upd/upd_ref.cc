@@ -254,10 +254,10 @@ const char *const kEventName[kEvents] = {
 // Cycle model of hc_upd
 bool debug = false;
 
-// The specification leaves open whether an aging write that finds its port
-// taken by the buffer and its row read counts as blocked. The top-level model
-// says no, which is the default here, and +port_wait_blocks says yes.
-bool port_wait_blocks = false;
+// An aging write that finds its port taken by the buffer and its row read
+// counts as blocked (specification, Write buffer (tagged tables)).
+// +port_wait_blocks=0 drops that rule to show what it changes.
+bool port_wait_blocks = true;
 
 class Unit {
  public:
