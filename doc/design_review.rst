@@ -190,8 +190,15 @@ Test names are those of ``dv/run_tests.sh``.
      - The hc_ftq and hc_upd unit testbenches took their expected values
        from models written by the designers of those units.
      - Medium
-     - @UNITFIX@
-     - @UNITCOV@
+     - The two testbenches were rewritten by a verifier who had not read
+       those RTL bodies. hc_upd takes its expected values from the
+       reference model's training rules through DPI-C and a cycle model
+       written from the specification, hc_ftq from a queue model written
+       from the specification.
+     - ``dv/unit/upd/run.sh`` and ``dv/unit/ftq/run.sh``. The rewritten
+       hc_upd testbench found two differences (an aging compare on a
+       retire without conditional branches, and a blocked-cycle rule the
+       specification left open), both fixed.
    * - S14
      - The aging sweep clears a useful bit in a row while a packet for
        that row waits in the buffer, or a block that read the row before

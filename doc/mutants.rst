@@ -67,10 +67,8 @@ text, and where that text appears more than once, the copy nearest to the
 recorded line is taken.
 
 The Verilator builds in the copies use ``-O0`` for the generated C++,
-passed to Verilator's make through ``MAKEFLAGS``. The unit testbenches
-inline every task into one very large function, and at the default ``-Os``
-the hc_upd testbench alone takes over four minutes to compile. The
-simulations are short, so the unoptimized build is much faster overall.
+passed to Verilator's make through ``MAKEFLAGS``. The simulations are
+short, so the unoptimized build is faster overall.
 
 ==============  ==============================================================
 Verdict         Meaning

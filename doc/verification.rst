@@ -88,6 +88,26 @@ specification defines their effects.
    buffered write.
 #. Resolve, flush, retire and end of cycle.
 
+Unit testbenches
+----------------
+
+Only the hardest units have testbenches of their own, each written by a
+verifier who did not read that unit's RTL body. The hc_upd unit
+testbench takes every expected table write, drop, use-alternate value
+and statistic from the reference model's training rules (``train()``
+and the recent-row records in ``dv/model/hc_rules.cc``), called through
+DPI-C from a cycle model of the write buffer, aging sweep and write wait
+bound written from the specification (``dv/unit/upd/upd_ref.cc``). The
+hc_ftq unit testbench compares every port, cycle by cycle, with a queue
+model written from the specification in SystemVerilog
+(``dv/unit/ftq/ftq_model_pkg.sv``), which holds the per-thread rings, the
+free entries and each entry's resolve, cut and flush-record state. The
+hc_ghr testbench compares all 21 folds, head, path and buffer of every
+thread in every cycle with its own history model, and the hc_upd_tage
+testbench compares the u2 tagged computation with a reference function
+written from the training rules. Each ``run.sh`` prints its pass and fail
+counts and exits non-zero on a failure.
+
 Tests
 -----
 

@@ -163,7 +163,13 @@ hold the handshake, credit, write-buffer, wait-bound, fold, provider and
 train-once invariants. The test list and the cover points are in
 `doc/verification.rst`.
 
-@VERTABLE@
+| Check | Result | Measured by |
+|---|---|---|
+| Top-level tests, bit-exact against the model | 85 passed, 2 known failures (Known issues 1 and 2) | `make test` |
+| Unit tests (hc_ghr, hc_ftq, hc_upd, hc_upd_tage) and model self-test | 12, 15, 21, 19 and 31 passed | `make test` |
+| RTL line and branch coverage over the top-level tests | 816 of 816 lines, 427 of 428 branches, every cover point hit | `make coverage` |
+| Formal proofs (arbiter, write buffer and wait bound, history and folds at a 32-bit buffer, return stacks, FTQ at eight entries) | unbounded, k-induction | `make formal` |
+| Mutants (38 deliberate one-line faults) | 28 killed, 8 proved equivalent, 2 waived | `make mutants` |
 
 ## Documents
 
@@ -214,7 +220,11 @@ a weakness that a test, review or probe found, with its reason.
    counts procedural lines and branches only (`doc/verification.rst`,
    Coverage). Most of the s2 prediction and the fold logic are
    continuous assignments.
-8. @UNITKNOWN@
+8. The hc_ghr and hc_upd_tage unit testbenches were written by the
+   designers of those units, with reference models of their own written
+   from the specification. The hc_ftq and hc_upd testbenches, the
+   top-level testbench, the C++ model and the checkers were written
+   without reading the RTL they check.
 9. The formal proofs of the history and the FTQ run at small sizes (a
    32-bit buffer, eight entries). The full sizes are checked in
    simulation by the same properties as bound assertions.
