@@ -68,7 +68,9 @@ unit testbenches of hc_ghr, hc_ftq, hc_upd and hc_upd_tage, and the
 top-level tests) side by side with `make formal` (SymbiYosys), then
 `make coverage` and `make mutants`. Every step uses one job per core
 (`JOBS`, `MUTANT_JOBS`). CI calls it through `.ci/run`.
-@CITIME@
+On a clean clone with an empty `HOME`, `.ci/run` took 35 minutes on
+eight cores (about 190 CPU minutes in all, so roughly 95 minutes on two
+cores), of which `make mutants` took 21 minutes.
 `make synth` (synthesis and timing with the OpenROAD flow scripts in
 `$FLOW_HOME`) runs outside CI.
 
@@ -167,7 +169,7 @@ train-once invariants. The test list and the cover points are in
 |---|---|---|
 | Top-level tests, bit-exact against the model | 85 passed, 2 known failures (Known issues 1 and 2) | `make test` |
 | Unit tests (hc_ghr, hc_ftq, hc_upd, hc_upd_tage) and model self-test | 12, 15, 21, 19 and 31 passed | `make test` |
-| RTL line and branch coverage over the top-level tests | 816 of 816 lines, 427 of 428 branches, every cover point hit | `make coverage` |
+| RTL line and branch coverage over the top-level tests | 825 of 825 lines, 431 of 432 branches, every cover point hit | `make coverage` |
 | Formal proofs (arbiter, write buffer and wait bound, history and folds at a 32-bit buffer, return stacks, FTQ at eight entries) | unbounded, k-induction | `make formal` |
 | Mutants (38 deliberate one-line faults) | 28 killed, 8 proved equivalent, 2 waived | `make mutants` |
 
