@@ -243,11 +243,10 @@ proved equivalent. The other six are killed by their tests.
 Results
 -------
 
-The last run of rows M001 to M030 (``make mutants MUTANT_JOBS=3``) took
-22 min 9 s with three jobs on a shared eight-core machine, and rows M031
-to M038 (``scripts/mutants.py run --id M031,...,M038 --jobs 3``) took
-13 min. Each proof with its refuting run took one to two minutes, on top
-of the row's test.
+The last run of the whole table (``make mutants`` inside ``make ci``)
+took 20 min 45 s with eight jobs on an eight-core machine. Each proof
+with its refuting run took one to two minutes, on top of the row's
+test.
 
 =============  =====
 Verdict        Rows
