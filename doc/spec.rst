@@ -726,17 +726,31 @@ in s1 reads the same row of that table. Otherwise the rules of section
 Write buffer apply unchanged: only the oldest packet writes, each of its
 writes goes when its row is free, and it leaves with its last write.
 
+Each tagged table has one write port, which the buffer and the aging
+sweep share. A write of the oldest packet or of the sweep *can go* in a
+cycle when no block in s1 reads its row. When both can go in one table,
+the table's priority bit decides: the buffer writes when it is 0 and
+the sweep when it is 1, the other waits, and the bit flips. When only
+one of them can go, it writes and the bit keeps its value. The seven
+priority bits are cleared by reset. For example, a sweep row that lost
+the port to the buffer gets it the next time the two meet, so neither
+side loses twice in a row.
+
 Every wait is bounded. A cycle is *blocked* when a write of the oldest
-packet, or a write of the aging sweep, waits for a read of its row. An
-aging write whose row is read counts even when the buffer writes its
-table in that cycle. A cycle without a grant because no thread is
+packet, or a write of the aging sweep, waits for a read of its row. A
+write that waits only because the other side won the port does not make
+the cycle blocked. A cycle without a grant because no thread is
 eligible does not restart the count by itself.
 After four consecutive blocked cycles the arbiter grants nothing in the
 next cycle (the request is registered). With no grant in cycle ``x``
-there is no s0 read in ``x`` and no s1 read in ``x+1``, so the waiting
-writes go by ``x+1``. The count of blocked cycles restarts after each
-such empty cycle and whenever a cycle is not blocked. A write of the
-oldest packet therefore waits at most six cycles for reads.
+there is no s0 read in ``x`` and no s1 read in ``x+1``, so in ``x+1``
+every waiting write can go. The count of blocked cycles restarts after
+each such empty cycle and whenever a cycle is not blocked.
+
+A write of the oldest packet therefore waits at most six cycles for
+reads. A tagged write of the oldest packet, and a row of the aging
+sweep, can also lose one meeting with the other side, before or in the
+read-free cycle, so each waits at most twelve cycles in all.
 
 Aging
 ~~~~~
@@ -751,8 +765,8 @@ clears the high ``u`` bit (bit 7 of each entry), the next one the low
 bit (bit 6), and so on in turn.
 
 Each table has its own row pointer, starting at row 0. In each cycle in
-which the buffer does not write that table and no block in s1 reads the
-pointer's row of that table, the row is written with data 0 and a mask
+which the sweep gets the table's port (Write buffer, above), the
+pointer's row is written with data 0 and a mask
 on the column bit of both entries, and the pointer advances. A table is
 done after row 1,023, and the sweep ends when all seven are done. A
 sweep is running up to and including the cycle of its last write. The
@@ -763,12 +777,9 @@ packet computed in u2 in that cycle and the packets already in the
 buffer keep their values, so a later write of such a packet, or of a
 block trained from its snapshot, can set the cleared bit again.
 
-A sweep ends within 1,024 cycles plus the cycles in which the buffer
-writes the table plus the waits for reads. A wait for a read ends within
-two cycles of its fourth blocked cycle (above), but in the first
-read-free cycle the buffer wins the port, so a sweep row that a thread
-keeps reading while every oldest packet writes the same table can wait
-longer. The sweep length is therefore not bounded by a fixed number.
+A row waits at most twelve cycles for its write, so a sweep ends within
+12,288 cycles of its start. A sweep that meets no reads of its rows and
+no buffered writes of its tables takes 1,024 cycles.
 
 Initialization sweep
 --------------------
