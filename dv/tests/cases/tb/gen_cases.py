@@ -7,471 +7,275 @@ import sys
 BASE = 0x10000
 LINK = (1, 5)
 REG = {"zero": 0, "ra": 1, "t0": 5, "t1": 6, "t2": 7, "s0": 8, "a0": 10, "a1": 11, "a2": 12, "a7": 17}
+FUNCT3 = {"beq": 0, "bne": 1, "blt": 4, "addi": 0, "andi": 7, "jalr": 0}
+
+# Compressed instructions run as the base instruction they expand to
+EXPAND = {
+    "c.nop": lambda: ("addi", 0, 0, 0),
+    "c.li": lambda rd, imm: ("addi", rd, 0, imm),
+    "c.addi": lambda rd, imm: ("addi", rd, rd, imm),
+    "c.beqz": lambda rs, target: ("beq", rs, 0, target),
+    "c.bnez": lambda rs, target: ("bne", rs, 0, target),
+    "c.j": lambda target: ("jal", 0, target),
+    "c.jr": lambda rs: ("jalr", 0, rs),
+    "c.jalr": lambda rs: ("jalr", 1, rs),
+}
 
 
-def field(value, high, low):
-    return (value >> low) & ((1 << (high - low + 1)) - 1)
+def pack(value, *ranges):
+    result = 0
+    for high, low in ranges:
+        result = result << (high - low + 1) | (value >> low) & ((1 << (high - low + 1)) - 1)
+    return result
 
 
-# Encoders
+def encode(pc, name, ops):
+    if name == "c.nop":
+        return 0x0001
+    if name in ("c.li", "c.addi"):
+        rd, imm = ops
+        return (name == "c.li") << 14 | pack(imm, (5, 5)) << 12 | rd << 7 | pack(imm, (4, 0)) << 2 | 1
+    if name in ("c.beqz", "c.bnez"):
+        rs, off = ops[0], ops[1] - pc
+        return ((6 if name == "c.beqz" else 7) << 13 | pack(off, (8, 8), (4, 3)) << 10 | (rs - 8) << 7
+                | pack(off, (7, 6), (2, 1), (5, 5)) << 2 | 1)
+    if name == "c.j":
+        off = ops[0] - pc
+        return 0b101 << 13 | pack(off, (11, 11), (4, 4), (9, 8), (10, 10), (6, 6), (7, 7), (3, 1), (5, 5)) << 2 | 1
+    if name in ("c.jr", "c.jalr"):
+        return 0b100 << 13 | (name == "c.jalr") << 12 | ops[0] << 7 | 0b10
+    if name in ("addi", "andi", "jalr"):
+        rd, rs, imm = (ops + [0])[:3]
+        return (imm & 0xFFF) << 20 | rs << 15 | FUNCT3[name] << 12 | rd << 7 | (0x67 if name == "jalr" else 0x13)
+    if name == "lui":
+        return (ops[1] & 0xFFFFF) << 12 | ops[0] << 7 | 0x37
+    if name in ("beq", "bne", "blt"):
+        off = ops[2] - pc
+        return (pack(off, (12, 12), (10, 5)) << 25 | ops[1] << 20 | ops[0] << 15 | FUNCT3[name] << 12
+                | pack(off, (4, 1), (11, 11)) << 7 | 0x63)
+    if name == "jal":
+        return pack(ops[1] - pc, (20, 20), (10, 1), (11, 11), (19, 12)) << 12 | ops[0] << 7 | 0x6F
+    if name == "ecall":
+        return 0x00000073
+    raise ValueError(name)
 
-def enc_i(opcode, funct3, rd, rs1, imm):
-    return (imm & 0xFFF) << 20 | rs1 << 15 | funct3 << 12 | rd << 7 | opcode
+
+def assemble(source):
+    # Operands are registers or Python expressions over the labels, resolved once every label is placed
+    labels, items, pc = {}, [], BASE
+    for statement in source.replace("\n", ";").split(";"):
+        words = statement.replace(",", " ").split()
+        while words and words[0].endswith(":"):
+            labels[words.pop(0)[:-1]] = pc
+        if not words:
+            continue
+        if words[0] in (".org", ".align"):
+            end = eval(words[1], {"__builtins__": {}}, dict(labels, BASE=BASE, pc=pc))
+            if words[0] == ".align":
+                end = (pc + end - 1) // end * end
+            while pc < end:
+                items.append((pc, "c.nop", []))
+                pc += 2
+        else:
+            items.append((pc, words[0], words[1:]))
+            pc += 2 if words[0].startswith("c.") else 4
+    names = dict(labels, BASE=BASE)
+    value = lambda word: REG[word] if word in REG else eval(word, {"__builtins__": {}}, names)
+    return labels, [(pc, name, [value(word) for word in ops]) for pc, name, ops in items]
 
 
-def enc_b(funct3, rs1, rs2, off):
-    return (field(off, 12, 12) << 31 | field(off, 10, 5) << 25 | rs2 << 20 | rs1 << 15 | funct3 << 12
-            | field(off, 4, 1) << 8 | field(off, 11, 11) << 7 | 0x63)
-
-
-def enc_j(rd, off):
-    return (field(off, 20, 20) << 31 | field(off, 10, 1) << 21 | field(off, 11, 11) << 20
-            | field(off, 19, 12) << 12 | rd << 7 | 0x6F)
-
-
-def enc_cj(off):
-    return (0b101 << 13 | field(off, 11, 11) << 12 | field(off, 4, 4) << 11 | field(off, 9, 8) << 9
-            | field(off, 10, 10) << 8 | field(off, 6, 6) << 7 | field(off, 7, 7) << 6
-            | field(off, 3, 1) << 3 | field(off, 5, 5) << 2 | 0b01)
-
-
-def enc_cb(funct3, rs1, off):
-    return (funct3 << 13 | field(off, 8, 8) << 12 | field(off, 4, 3) << 10 | (rs1 - 8) << 7
-            | field(off, 7, 6) << 5 | field(off, 2, 1) << 3 | field(off, 5, 5) << 2 | 0b01)
-
-
-def enc_ci(funct3, rd, imm):
-    return funct3 << 13 | field(imm, 5, 5) << 12 | rd << 7 | field(imm, 4, 0) << 2 | 0b01
-
-
-class Program:
-    """Two-pass assembler and interpreter for the few instructions the cases use."""
-
-    def __init__(self, name, comment):
-        self.name = name
-        self.comment = comment
-        self.items = []
-        self.labels = {}
-        self.pc = BASE
-
-    def label(self, name):
-        self.labels[name] = self.pc
-
-    def op(self, length, *args):
-        self.items.append((self.pc, length, args))
-        self.pc += length
-
-    def pad_to(self, address):
-        while self.pc < address:
-            self.op(2, "c.nop")
-
-    def align(self, size):
-        self.pad_to((self.pc + size - 1) // size * size)
-
-    def encode(self, pc, args):
-        name = args[0]
-        target = lambda label: self.labels[label] - pc
-        if name == "c.nop":
-            return 0x0001
-        if name == "c.addi":
-            return enc_ci(0b000, REG[args[1]], args[2])
-        if name == "c.li":
-            return enc_ci(0b010, REG[args[1]], args[2])
-        if name == "addi":
-            return enc_i(0x13, 0, REG[args[1]], REG[args[2]], args[3])
-        if name == "andi":
-            return enc_i(0x13, 7, REG[args[1]], REG[args[2]], args[3])
-        if name == "lui":
-            return (args[2] & 0xFFFFF) << 12 | REG[args[1]] << 7 | 0x37
-        if name in ("beq", "bne", "blt"):
-            funct3 = {"beq": 0, "bne": 1, "blt": 4}[name]
-            return enc_b(funct3, REG[args[1]], REG[args[2]], target(args[3]))
-        if name == "jal":
-            return enc_j(REG[args[1]], target(args[2]))
-        if name == "jalr":
-            return enc_i(0x67, 0, REG[args[1]], REG[args[2]], 0)
-        if name == "c.j":
-            return enc_cj(target(args[1]))
-        if name in ("c.beqz", "c.bnez"):
-            return enc_cb(0b110 if name == "c.beqz" else 0b111, REG[args[1]], target(args[2]))
-        if name in ("c.jr", "c.jalr"):
-            return (0b100 << 13 | (name == "c.jalr") << 12 | REG[args[1]] << 7 | 0b10)
+def run(items, start, limit=1 << 22):
+    at = {pc: (2 if name.startswith("c.") else 4, EXPAND[name](*ops) if name in EXPAND else (name, *ops))
+          for pc, name, ops in items}
+    regs = [0] * 32
+    pc, records, count = start, [], 0
+    for _ in range(limit):
+        length, (name, *ops) = at[pc]
+        count += 1
+        next_pc = pc + length
+        kind = None
         if name == "ecall":
-            return 0x00000073
-        raise ValueError(name)
-
-    def image(self):
-        halfwords = []
-        for pc, length, args in self.items:
-            word = self.encode(pc, args)
-            halfwords.append(word & 0xFFFF)
-            if length == 4:
-                halfwords.append(word >> 16)
-        return halfwords
-
-    def run(self, limit=1 << 22):
-        at = {pc: (length, args) for pc, length, args in self.items}
-        regs = [0] * 32
-        pc = self.labels.get("start", BASE)
-        records = []
-        count = 0
-        for _ in range(limit):
-            length, args = at[pc]
-            name = args[0]
-            count += 1
-            value = lambda reg: regs[REG[reg]]
-            next_pc = pc + length
-            record = None
-            if name == "ecall":
-                return pc, records, count, regs
-            if name in ("c.addi", "addi", "andi", "c.li", "lui"):
-                rd = REG[args[1]]
-                if name == "c.addi":
-                    result = regs[rd] + args[2]
-                elif name == "c.li":
-                    result = args[2]
-                elif name == "lui":
-                    result = args[2] << 12
-                elif name == "addi":
-                    result = value(args[2]) + args[3]
-                else:
-                    result = value(args[2]) & args[3]
-                if rd:
-                    regs[rd] = result
-            elif name in ("beq", "bne", "blt", "c.beqz", "c.bnez"):
-                if name.startswith("c."):
-                    left, right, label = value(args[1]), 0, args[2]
-                else:
-                    left, right, label = value(args[1]), value(args[2]), args[3]
-                taken = {"beq": left == right, "c.beqz": left == right, "bne": left != right,
-                         "c.bnez": left != right, "blt": left < right}[name]
-                if taken:
-                    next_pc = self.labels[label]
-                record = (0, int(taken))
-            elif name in ("jal", "c.j"):
-                rd = 0 if name == "c.j" else REG[args[1]]
-                next_pc = self.labels[args[-1]]
-                if rd:
-                    regs[rd] = pc + length
-                record = (2 if rd in LINK else 1, 1)
-            elif name in ("jalr", "c.jr", "c.jalr"):
-                if name == "jalr":
-                    rd, rs1 = REG[args[1]], REG[args[2]]
-                else:
-                    rd, rs1 = (1 if name == "c.jalr" else 0), REG[args[1]]
-                next_pc = regs[rs1]
-                if rd:
-                    regs[rd] = pc + length
-                if rd == 0:
-                    kind = 3 if rs1 in LINK else 4
-                else:
-                    kind = 5
-                record = (kind, 1)
-            if record is not None:
-                records.append((pc, record[0], int(length == 2), record[1], next_pc, count))
-                count = 0
-            pc = next_pc
-        raise RuntimeError(f"{self.name}: no ecall within {limit} instructions")
-
-    def write(self, folder):
-        self.image()
-        end_pc, records, end_count, _ = self.run()
-        source = f"dv/tests/cases/tb/gen_cases.py, program {self.name}"
-        halfwords = self.image()
-        with open(os.path.join(folder, self.name + ".img"), "w", newline="\n") as handle:
-            handle.write(f"// generated by {source}\n// base {BASE:x}\n// halfwords {len(halfwords)}\n")
-            handle.writelines(f"{word:04x}\n" for word in halfwords)
-        with open(os.path.join(folder, self.name + ".btr"), "w", newline="\n") as handle:
-            handle.write(f"# generated by {source}\n# {self.comment}\n")
-            handle.write(f"start {self.labels.get('start', BASE):x}\n")
-            handle.writelines(f"{pc:x} {kind} {rvc} {taken} {target:x} {count}\n"
-                              for pc, kind, rvc, taken, target, count in records)
-            handle.write(f"end {end_pc:x} {end_count}\n")
+            return pc, records, count
+        if name == "addi":
+            regs[ops[0]] = regs[ops[1]] + ops[2]
+        elif name == "andi":
+            regs[ops[0]] = regs[ops[1]] & ops[2]
+        elif name == "lui":
+            regs[ops[0]] = ops[1] << 12
+        elif name in ("beq", "bne", "blt"):
+            left, right = regs[ops[0]], regs[ops[1]]
+            taken = left == right if name == "beq" else left != right if name == "bne" else left < right
+            kind, next_pc = 0, ops[2] if taken else next_pc
+        elif name == "jal":
+            kind, taken, next_pc = 2 if ops[0] in LINK else 1, True, ops[1]
+            regs[ops[0]] = pc + length
+        elif name == "jalr":
+            kind, taken, next_pc = 5 if ops[0] else 3 if ops[1] in LINK else 4, True, regs[ops[1]]
+            regs[ops[0]] = pc + length
+        regs[0] = 0
+        if kind is not None:
+            records.append((pc, kind, int(length == 2), int(taken), next_pc, count))
+            count = 0
+        pc = next_pc
+    raise RuntimeError(f"no ecall within {limit} instructions")
 
 
-def assemble(build, name, comment):
-    # Labels are resolved on the second pass
-    program = Program(name, comment)
-    build(program)
-    labels = program.labels
-    program = Program(name, comment)
-    program.labels = labels
-    build(program)
-    return program
+def write(folder, name, comment, source):
+    labels, items = assemble(source + "\ndone: addi a7, zero, 93; ecall")
+    halfwords = []
+    for pc, op, ops in items:
+        word = encode(pc, op, ops)
+        halfwords += [word & 0xFFFF] + ([word >> 16] if not op.startswith("c.") else [])
+    end_pc, records, end_count = run(items, labels["start"])
+    origin = f"dv/tests/cases/tb/gen_cases.py, program {name}"
+    with open(os.path.join(folder, name + ".img"), "w", newline="\n") as handle:
+        handle.write(f"// generated by {origin}\n// base {BASE:x}\n// halfwords {len(halfwords)}\n")
+        handle.writelines(f"{word:04x}\n" for word in halfwords)
+    with open(os.path.join(folder, name + ".btr"), "w", newline="\n") as handle:
+        handle.write(f"# generated by {origin}\n# {comment}\nstart {labels['start']:x}\n")
+        handle.writelines(f"{pc:x} {kind} {rvc} {taken} {target:x} {count}\n"
+                          for pc, kind, rvc, taken, target, count in records)
+        handle.write(f"end {end_pc:x} {end_count}\n")
 
 
-def exit_sequence(p):
-    p.label("done")
-    p.op(4, "addi", "a7", "zero", 93)
-    p.op(4, "ecall")
+# Counted loop with a call, a data-dependent branch and a 4-byte op across a window edge
+BRINGUP = """
+start: c.li a0, 24; c.li a1, 0
+loop: jal ra, work; andi t0, a0, 3; bne t0, zero, skip; c.addi a1, 2
+skip: c.addi a0, -1; c.bnez a0, loop; c.j done
+work: c.addi a1, 1; .org BASE+0x1e; addi a1, a1, 3; jalr zero, ra
+"""
 
+HOTLOOP = """
+start: addi a0, zero, 1500; .align 32
+loop: c.addi a1, 1; c.addi a0, -1; c.bnez a0, loop
+"""
 
-def bringup(p):
-    # Counted loop with a call, a data-dependent branch and a 4-byte op across a window edge
-    p.label("start")
-    p.op(2, "c.li", "a0", 24)
-    p.op(2, "c.li", "a1", 0)
-    p.label("loop")
-    p.op(4, "jal", "ra", "work")
-    p.op(4, "andi", "t0", "a0", 3)
-    p.op(4, "bne", "t0", "zero", "skip")
-    p.op(2, "c.addi", "a1", 2)
-    p.label("skip")
-    p.op(2, "c.addi", "a0", -1)
-    p.op(2, "c.bnez", "a0", "loop")
-    p.op(2, "c.j", "done")
-    p.label("work")
-    p.op(2, "c.addi", "a1", 1)
-    p.pad_to(BASE + 0x1E)
-    p.op(4, "addi", "a1", "a1", 3)
-    p.op(4, "jalr", "zero", "ra")
-    exit_sequence(p)
+# Only one block in four holds a branch
+STREAM = """
+start: addi a0, zero, 600; .align 32
+loop: .org loop+124; c.addi a0, -1; c.bnez a0, loop
+"""
 
+TWOCOND = """
+start: addi a0, zero, 1200; .align 32
+loop: c.addi a0, -1; andi a2, a0, 7; c.beqz a2, skip; c.nop
+skip: andi a1, a0, 1; c.bnez a1, loop; c.bnez a0, loop
+"""
 
-def hotloop(p):
-    # One-window loop taken 1,499 times
-    p.label("start")
-    p.op(4, "addi", "a0", "zero", 1500)
-    p.align(32)
-    p.label("loop")
-    p.op(2, "c.addi", "a1", 1)
-    p.op(2, "c.addi", "a0", -1)
-    p.op(2, "c.bnez", "a0", "loop")
-    exit_sequence(p)
+RVCALL = """
+start: c.li a0, 31; lui t1, 0x10; lui t2, 0x10; addi t2, t2, back-BASE
+loop: lui t1, 0x10; c.beqz s0, pick_two; addi t1, t1, leaf_one-BASE; c.j call
+pick_two: addi t1, t1, leaf_two-BASE
+call: c.jalr t1; jalr ra, t1; c.jr t2
+back: c.addi a0, -1; andi s0, a0, 2; c.bnez a0, loop; c.j done
+leaf_one: c.addi a1, 1; c.jr ra
+leaf_two: c.addi a2, 1; addi a2, a2, 1; jalr zero, ra
+"""
 
+# The return address of the first call at offset 15 starts the next window and the second call
+# straddles it. Each function has a window of its own, so that the BTB holds every return.
+LEAFCALL = """
+start: addi a0, zero, 400; lui t1, 0x10; addi t1, t1, leaf_short-BASE; .align 32
+loop: jal ra, leaf_wide; andi a2, a0, 1; bne a2, zero, odd; jal ra, leaf_wide; c.jalr t1; c.j tail
+odd: jal t0, middle
+tail: .org pc|0x1e; c.jalr t1; .org pc|0x1e; jal ra, leaf_wide; c.addi a0, -1; c.bnez a0, loop; c.j done
+.align 32; leaf_wide: jalr zero, ra
+.align 32; leaf_short: c.jr ra
+.align 32; middle: c.addi a1, 1; jal ra, leaf_short; jalr zero, t0
+"""
 
-def stream(p):
-    # Four-window loop body, so only one block in four holds a branch
-    p.label("start")
-    p.op(4, "addi", "a0", "zero", 600)
-    p.align(32)
-    p.label("loop")
-    p.pad_to(p.labels["loop"] + 124)
-    p.op(2, "c.addi", "a0", -1)
-    p.op(2, "c.bnez", "a0", "loop")
-    exit_sequence(p)
+# Four threads running this put five entries in each of four BTB sets, because the thread ID
+# flips set bits 9:8
+BTBSETS = """
+start: addi a0, zero, 300; .align 32
+loop: c.addi a1, 1; jal zero, hop1
+.org loop+0x2000; hop1: jal zero, hop2
+.org loop+0x4000; hop2: jal zero, hop3
+.org loop+0x6000; hop3: jal zero, hop4
+.org loop+0x8000; hop4: c.addi a0, -1; c.beqz a0, done; jal zero, loop
+"""
 
+SWAP = """
+start: addi a0, zero, 200; .align 32
+loop: c.addi a0, -1; {}
+next: c.bnez a0, loop
+"""
 
-def rvcall(p):
-    # Compressed indirect calls to two leaf functions, compressed and 4-byte returns,
-    # and indirect jumps through t2
-    p.label("start")
-    p.op(2, "c.li", "a0", 31)
-    p.op(4, "lui", "t1", 0x10)
-    p.op(4, "lui", "t2", 0x10)
-    p.op(4, "addi", "t2", "t2", p.labels.get("back", 0) - BASE)
-    p.label("loop")
-    p.op(4, "lui", "t1", 0x10)
-    p.op(2, "c.beqz", "s0", "pick_two")
-    p.op(4, "addi", "t1", "t1", p.labels.get("leaf_one", 0) - BASE)
-    p.op(2, "c.j", "call")
-    p.label("pick_two")
-    p.op(4, "addi", "t1", "t1", p.labels.get("leaf_two", 0) - BASE)
-    p.label("call")
-    p.op(2, "c.jalr", "t1")
-    p.op(4, "jalr", "ra", "t1")
-    p.op(2, "c.jr", "t2")
-    p.label("back")
-    p.op(2, "c.addi", "a0", -1)
-    p.op(4, "andi", "s0", "a0", 2)
-    p.op(2, "c.bnez", "a0", "loop")
-    p.op(2, "c.j", "done")
-    p.label("leaf_one")
-    p.op(2, "c.addi", "a1", 1)
-    p.op(2, "c.jr", "ra")
-    p.label("leaf_two")
-    p.op(2, "c.addi", "a2", 1)
-    p.op(4, "addi", "a2", "a2", 1)
-    p.op(4, "jalr", "zero", "ra")
-    exit_sequence(p)
+# The inner loop falls through once every LENGTH conditional branches, counting the outer
+# branch, so only a history of LENGTH branches sees the exit coming
+PERIOD = """
+start: addi a0, zero, {count}; .align 32
+outer: addi a1, zero, {inner}
+inner: c.addi a1, -1; c.bnez a1, inner; c.addi a0, -1; c.bnez a0, outer
+"""
 
+# Loop "second" exits 8 branches after loop "first" does, which T2 sees and T1 does not. The
+# branches on bits 2 to 8 of the outer count sit 11 to 17 branches back, so the longer tables see
+# a new history every four iterations and cannot keep the exit. The exit block holds no other
+# branch.
+EXIT8 = """
+start: addi a0, zero, 1000; .align 32
+outer: {noise}
+first: addi a1, zero, 4
+first_loop: c.addi a1, -1; c.bnez a1, first_loop; .align 32
+second: addi a1, zero, 8
+second_loop: c.addi a1, -1; c.bnez a1, second_loop; .align 32
+c.addi a0, -1; c.bnez a0, outer
+"""
+NOISE_BIT = "andi a2, a0, {mask}; c.beqz a2, bit{next}; .align 32; bit{next}:"
 
-def twocond(p):
-    # Two conditional branches in one window, the second taken on odd counts
-    p.label("start")
-    p.op(4, "addi", "a0", "zero", 1200)
-    p.align(32)
-    p.label("loop")
-    p.op(2, "c.addi", "a0", -1)
-    p.op(4, "andi", "a2", "a0", 7)
-    p.op(2, "c.beqz", "a2", "skip")
-    p.op(2, "c.nop")
-    p.label("skip")
-    p.op(4, "andi", "a1", "a0", 1)
-    p.op(2, "c.bnez", "a1", "loop")
-    p.op(2, "c.bnez", "a0", "loop")
-    exit_sequence(p)
+ALTERNATE = """
+start: addi a0, zero, 2000; .align 32
+loop: c.addi a0, -1; andi a2, a0, 1; c.beqz a2, skip; c.addi a1, 1
+skip: c.bnez a0, loop
+"""
 
-
-def leafcall(p):
-    # Leaves that return in their first instruction, called from several sites, a call linked
-    # through t0, and calls in the last halfword of a window
-    p.label("start")
-    p.op(4, "addi", "a0", "zero", 400)
-    p.op(4, "lui", "t1", 0x10)
-    p.op(4, "addi", "t1", "t1", p.labels.get("leaf_short", BASE) - BASE)
-    p.align(32)
-    p.label("loop")
-    p.op(4, "jal", "ra", "leaf_wide")
-    p.op(4, "andi", "a2", "a0", 1)
-    p.op(4, "bne", "a2", "zero", "odd")
-    p.op(4, "jal", "ra", "leaf_wide")
-    p.op(2, "c.jalr", "t1")
-    p.op(2, "c.j", "tail")
-    p.label("odd")
-    p.op(4, "jal", "t0", "middle")
-    p.label("tail")
-
-    # The return address of the first call starts the next window, the second call straddles it
-    p.pad_to(p.pc | 0x1E)
-    p.op(2, "c.jalr", "t1")
-    p.pad_to(p.pc | 0x1E)
-    p.op(4, "jal", "ra", "leaf_wide")
-    p.op(2, "c.addi", "a0", -1)
-    p.op(2, "c.bnez", "a0", "loop")
-    p.op(2, "c.j", "done")
-
-    # One window per function, so that the BTB holds every return
-    p.align(32)
-    p.label("leaf_wide")
-    p.op(4, "jalr", "zero", "ra")
-    p.align(32)
-    p.label("leaf_short")
-    p.op(2, "c.jr", "ra")
-    p.align(32)
-    p.label("middle")
-    p.op(2, "c.addi", "a1", 1)
-    p.op(4, "jal", "ra", "leaf_short")
-    p.op(4, "jalr", "zero", "t0")
-    exit_sequence(p)
-
-
-def btbsets(p):
-    # Taken jumps in five windows 8 KB apart. Four threads running it put five entries in
-    # each of four BTB sets, because the thread ID flips set bits 9:8
-    p.label("start")
-    p.op(4, "addi", "a0", "zero", 300)
-    p.align(32)
-    p.label("loop")
-    p.op(2, "c.addi", "a1", 1)
-    p.op(4, "jal", "zero", "hop1")
-    for hop in range(1, 4):
-        p.pad_to(p.labels["loop"] + hop * 0x2000)
-        p.label(f"hop{hop}")
-        p.op(4, "jal", "zero", f"hop{hop + 1}")
-    p.pad_to(p.labels["loop"] + 0x8000)
-    p.label("hop4")
-    p.op(2, "c.addi", "a0", -1)
-    p.op(2, "c.beqz", "a0", "done")
-    p.op(4, "jal", "zero", "loop")
-    exit_sequence(p)
-
-
-def swap_loop(p, taken):
-    p.label("start")
-    p.op(4, "addi", "a0", "zero", 200)
-    p.align(32)
-    p.label("loop")
-    p.op(2, "c.addi", "a0", -1)
-    if taken:
-        p.op(4, "jal", "zero", "next")
-    else:
-        p.op(4, "blt", "zero", "zero", "next")
-    p.label("next")
-    p.op(2, "c.bnez", "a0", "loop")
-    exit_sequence(p)
-
-
-def swapjump(p):
-    # Jump to the next instruction at offset 2 of the loop window
-    swap_loop(p, True)
-
-
-def swapcond(p):
-    # Same layout with a never-taken conditional branch in place of the jump
-    swap_loop(p, False)
+# Two copies 16 KB apart. Address bit 14 flips index bit 9 as thread 1 does, so thread 0 in the
+# first copy and thread 1 in the second read the same tagged rows.
+TWIN_COPY = """
+.org BASE+0x40+{copy}*0x4000; {start} addi a0, zero, 1500; addi a1, zero, 3; .align 32
+loop{copy}: c.addi a1, -1; c.bnez a1, skip{copy}; addi a1, zero, 3
+skip{copy}: c.addi a0, -1; c.bnez a0, loop{copy}; jal zero, done
+"""
 
 
 def period(length):
-    # Inner loop that falls through once every LENGTH conditional branches, counting the
-    # outer branch, so only a history of LENGTH branches sees the exit coming
-    def build(p):
-        p.label("start")
-        p.op(4, "addi", "a0", "zero", 20000 // length)
-        p.align(32)
-        p.label("outer")
-        p.op(4, "addi", "a1", "zero", length - 1)
-        p.label("inner")
-        p.op(2, "c.addi", "a1", -1)
-        p.op(2, "c.bnez", "a1", "inner")
-        p.op(2, "c.addi", "a0", -1)
-        p.op(2, "c.bnez", "a0", "outer")
-        exit_sequence(p)
-    return build
+    return PERIOD.format(count=20000 // length, inner=length - 1)
 
 
-def alternate(p):
-    # One-window loop whose inner branch alternates, so one thread rereads the same rows
-    p.label("start")
-    p.op(4, "addi", "a0", "zero", 2000)
-    p.align(32)
-    p.label("loop")
-    p.op(2, "c.addi", "a0", -1)
-    p.op(4, "andi", "a2", "a0", 1)
-    p.op(2, "c.beqz", "a2", "skip")
-    p.op(2, "c.addi", "a1", 1)
-    p.label("skip")
-    p.op(2, "c.bnez", "a0", "loop")
-    exit_sequence(p)
+def exit8():
+    return EXIT8.format(noise=" ".join(NOISE_BIT.format(mask=1 << bit, next=bit + 1) for bit in range(2, 9)))
 
 
 def twin(first):
-    # Two copies of a one-window loop 16 KB apart. Address bit 14 flips index bit 9 as thread
-    # 1 does, so thread 0 in the first copy and thread 1 in the second read the same tagged rows
-    def build(p):
-        for copy in range(2):
-            p.pad_to(BASE + 0x40 + copy * 0x4000)
-            if copy == first:
-                p.label("start")
-            p.op(4, "addi", "a0", "zero", 1500)
-            p.op(4, "addi", "a1", "zero", 3)
-            p.align(32)
-            p.label(f"loop{copy}")
-            p.op(2, "c.addi", "a1", -1)
-            p.op(2, "c.bnez", "a1", f"skip{copy}")
-            p.op(4, "addi", "a1", "zero", 3)
-            p.label(f"skip{copy}")
-            p.op(2, "c.addi", "a0", -1)
-            p.op(2, "c.bnez", "a0", f"loop{copy}")
-            p.op(4, "jal", "zero", "done")
-        exit_sequence(p)
-    return build
+    return "".join(TWIN_COPY.format(copy=copy, start="start:" if copy == first else "") for copy in (0, 1))
 
 
 CASES = [
-    (bringup, "bringup", "counted loop, call, 4-byte return and a straddling instruction"),
-    (hotloop, "hotloop", "one-window loop with a compressed backward branch"),
-    (stream, "stream", "four-window loop with one branch per iteration"),
-    (twocond, "twocond", "two conditional branches in one window, the second data dependent"),
-    (rvcall, "rvcall", "c.jalr and jalr calls, c.jr and jalr returns, c.jr indirect jumps"),
-    (leafcall, "leafcall", "calls to leaves that return at once, a t0-linked call, calls at offset 15"),
-    (btbsets, "btbsets", "jumps in five windows 8 KB apart, five BTB entries per set with four threads"),
-    (swapjump, "swapjump", "loop with a jump at offset 2, the BTB history for swapcond"),
-    (swapcond, "swapcond", "swapjump with a never-taken branch in place of the jump"),
-    (period(10), "period10", "loop exit every 10 conditional branches"),
-    (period(50), "period50", "loop exit every 50 conditional branches"),
-    (period(250), "period250", "loop exit every 250 conditional branches"),
-    (alternate, "alternate", "one-window loop with an alternating branch"),
-    (twin(0), "twin0", "period-3 loop, first of two copies 16 KB apart"),
-    (twin(1), "twin1", "period-3 loop, second of two copies 16 KB apart"),
+    ("bringup", "counted loop, call, 4-byte return and a straddling instruction", BRINGUP),
+    ("hotloop", "one-window loop with a compressed backward branch", HOTLOOP),
+    ("stream", "four-window loop with one branch per iteration", STREAM),
+    ("twocond", "two conditional branches in one window, the second data dependent", TWOCOND),
+    ("rvcall", "c.jalr and jalr calls, c.jr and jalr returns, c.jr indirect jumps", RVCALL),
+    ("leafcall", "calls to leaves that return at once, a t0-linked call, calls at offset 15", LEAFCALL),
+    ("btbsets", "jumps in five windows 8 KB apart, five BTB entries per set with four threads", BTBSETS),
+    ("swapjump", "loop with a jump at offset 2, the BTB history for swapcond", SWAP.format("jal zero, next")),
+    ("swapcond", "swapjump with a never-taken branch in place of the jump", SWAP.format("blt zero, zero, next")),
+    ("period10", "loop exit every 10 conditional branches", period(10)),
+    ("period50", "loop exit every 50 conditional branches", period(50)),
+    ("period250", "loop exit every 250 conditional branches", period(250)),
+    ("alternate", "one-window loop with an alternating branch", ALTERNATE),
+    ("twin0", "period-3 loop, first of two copies 16 KB apart", twin(0)),
+    ("twin1", "period-3 loop, second of two copies 16 KB apart", twin(1)),
+    ("exit8", "loop exit 8 branches after the previous loop exit, outer count bits further back", exit8()),
 ]
 
 
 def main():
     folder = os.path.dirname(os.path.abspath(__file__))
-    for build, name, comment in CASES:
-        program = assemble(build, name, comment)
-        program.write(folder)
+    for name, comment, source in CASES:
+        write(folder, name, comment, source)
     return 0
 
 
