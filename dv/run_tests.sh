@@ -113,6 +113,12 @@ for entry in "${providers[@]}"; do
   tests+=("provider_t$table|$((50 + table))|$loop +measure_providers +need_provider$table=10")
 done
 
+# The exit of exit8 stays in T2 once its entry is believed, one slot per iteration. 3,000 lines
+# are 150 iterations a thread, and asking for half of the 600 exits leaves room for the climb
+# to T2 and for a longer table that keeps a warm-up entry through one four-iteration group.
+exit8="+prog0=$cases/exit8 +prog1=$cases/exit8 +prog2=$cases/exit8 +prog3=$cases/exit8"
+tests+=("provider_t2_exit8|58|$exit8 +records=3000 +measure_providers +need_provider2=300")
+
 tests+=(
   "tage_en|40|+test=tage_en $four_b +records=2000 $holds +age_period=6 +need_sweeps=1"
   "override_cost|41|+prog0=$traces/period4 $fast +records=3000 +measure_override +need_overrides=200"
