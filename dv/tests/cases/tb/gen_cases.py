@@ -2,7 +2,6 @@
 """Hand-assembled testbench programs: writes NAME.img and NAME.btr next to this file."""
 
 import os
-import sys
 
 BASE = 0x10000
 LINK = (1, 5)
@@ -41,12 +40,14 @@ def encode(pc, name, ops):
                 | pack(off, (7, 6), (2, 1), (5, 5)) << 2 | 1)
     if name == "c.j":
         off = ops[0] - pc
-        return 0b101 << 13 | pack(off, (11, 11), (4, 4), (9, 8), (10, 10), (6, 6), (7, 7), (3, 1), (5, 5)) << 2 | 1
+        return (0b101 << 13 | pack(off, (11, 11), (4, 4), (9, 8), (10, 10), (6, 6), (7, 7), (3, 1), (5, 5)) << 2
+                | 1)
     if name in ("c.jr", "c.jalr"):
         return 0b100 << 13 | (name == "c.jalr") << 12 | ops[0] << 7 | 0b10
     if name in ("addi", "andi", "jalr"):
         rd, rs, imm = (ops + [0])[:3]
-        return (imm & 0xFFF) << 20 | rs << 15 | FUNCT3[name] << 12 | rd << 7 | (0x67 if name == "jalr" else 0x13)
+        opcode = 0x67 if name == "jalr" else 0x13
+        return (imm & 0xFFF) << 20 | rs << 15 | FUNCT3[name] << 12 | rd << 7 | opcode
     if name == "lui":
         return (ops[1] & 0xFFFFF) << 12 | ops[0] << 7 | 0x37
     if name in ("beq", "bne", "blt"):
@@ -202,8 +203,8 @@ loop: c.addi a0, -1; {}
 next: c.bnez a0, loop
 """
 
-# The inner loop falls through once every LENGTH conditional branches, counting the outer
-# branch, so only a history of LENGTH branches sees the exit coming
+# The inner loop falls through once every INNER + 1 conditional branches, counting the outer
+# branch, so only a history that long sees the exit coming
 PERIOD = """
 start: addi a0, zero, {count}; .align 32
 outer: addi a1, zero, {inner}
@@ -211,9 +212,9 @@ inner: c.addi a1, -1; c.bnez a1, inner; c.addi a0, -1; c.bnez a0, outer
 """
 
 # Loop "second" exits 8 branches after loop "first" does, which T2 sees and T1 does not. The
-# branches on bits 2 to 8 of the outer count sit 11 to 17 branches back, so the longer tables see
-# a new history every four iterations and cannot keep the exit. The exit block holds no other
-# branch.
+# branches on bits 2 to 8 of the outer count come just beyond T2's 11 bits, so a longer table sees
+# a new history every four iterations and holds the exit for four at most. The exit block holds
+# no other branch.
 EXIT8 = """
 start: addi a0, zero, 1000; .align 32
 outer: {noise}
@@ -222,8 +223,8 @@ first_loop: c.addi a1, -1; c.bnez a1, first_loop; .align 32
 second: addi a1, zero, 8
 second_loop: c.addi a1, -1; c.bnez a1, second_loop; .align 32
 c.addi a0, -1; c.bnez a0, outer
-"""
-NOISE_BIT = "andi a2, a0, {mask}; c.beqz a2, bit{next}; .align 32; bit{next}:"
+""".format(noise=" ".join(f"andi a2, a0, {1 << bit}; c.beqz a2, bit{bit}; .align 32; bit{bit}:"
+                          for bit in range(2, 9)))
 
 ALTERNATE = """
 start: addi a0, zero, 2000; .align 32
@@ -240,14 +241,6 @@ skip{copy}: c.addi a0, -1; c.bnez a0, loop{copy}; jal zero, done
 """
 
 
-def period(length):
-    return PERIOD.format(count=20000 // length, inner=length - 1)
-
-
-def exit8():
-    return EXIT8.format(noise=" ".join(NOISE_BIT.format(mask=1 << bit, next=bit + 1) for bit in range(2, 9)))
-
-
 def twin(first):
     return "".join(TWIN_COPY.format(copy=copy, start="start:" if copy == first else "") for copy in (0, 1))
 
@@ -261,23 +254,18 @@ CASES = [
     ("leafcall", "calls to leaves that return at once, a t0-linked call, calls at offset 15", LEAFCALL),
     ("btbsets", "jumps in five windows 8 KB apart, five BTB entries per set with four threads", BTBSETS),
     ("swapjump", "loop with a jump at offset 2, the BTB history for swapcond", SWAP.format("jal zero, next")),
-    ("swapcond", "swapjump with a never-taken branch in place of the jump", SWAP.format("blt zero, zero, next")),
-    ("period10", "loop exit every 10 conditional branches", period(10)),
-    ("period50", "loop exit every 50 conditional branches", period(50)),
-    ("period250", "loop exit every 250 conditional branches", period(250)),
+    ("swapcond", "swapjump with a never-taken branch in place of the jump",
+     SWAP.format("blt zero, zero, next")),
+    ("period10", "loop exit every 10 conditional branches", PERIOD.format(count=2000, inner=9)),
+    ("period50", "loop exit every 50 conditional branches", PERIOD.format(count=400, inner=49)),
+    ("period250", "loop exit every 250 conditional branches", PERIOD.format(count=80, inner=249)),
     ("alternate", "one-window loop with an alternating branch", ALTERNATE),
     ("twin0", "period-3 loop, first of two copies 16 KB apart", twin(0)),
     ("twin1", "period-3 loop, second of two copies 16 KB apart", twin(1)),
-    ("exit8", "loop exit 8 branches after the previous loop exit, outer count bits further back", exit8()),
+    ("exit8", "loop exit 8 branches after the previous loop exit, outer count bits further back", EXIT8),
 ]
 
 
-def main():
-    folder = os.path.dirname(os.path.abspath(__file__))
-    for name, comment, source in CASES:
-        write(folder, name, comment, source)
-    return 0
-
-
 if __name__ == "__main__":
-    sys.exit(main())
+    for case in CASES:
+        write(os.path.dirname(os.path.abspath(__file__)), *case)
