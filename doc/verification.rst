@@ -285,6 +285,18 @@ provider was each table, 0 for the bimodal base). The testbench also
 prints the blocks in s2 by provider, taken from ``tage_hit_s2``, which
 include wrong-path and killed blocks.
 
+Note that every table longer than the shortest one that can tell the
+exit can hold it too. The first of them that predicts the exit right
+keeps it, because the longest hit provides and a right prediction
+allocates nothing. On ``period10`` the allocation chains climb past T2
+to T3 (see the README, Known issues). ``exit8`` therefore puts the exit
+of a loop 8 branches after the exit of a short loop before it, which T2
+sees and T1 does not, and places branches on bits 2 to 8 of the outer
+count just beyond T2's 11 bits. A longer table then sees a new history
+every four iterations and holds the exit for four iterations at most, so
+the exit keeps allocating until T2 holds it. The exit block holds no
+other branch.
+
 .. list-table::
    :header-rows: 1
 
@@ -297,6 +309,12 @@ include wrong-path and killed blocks.
        ``provider_t7`` (12,000 lines) must also check the T7 folds at least
        1,000 times while their 640-bit window spans the buffer wrap
      - Synthetic patterns, corner case of the 640-bit fold
+   * - ``provider_t2_exit8``
+     - ``exit8`` on four threads, 3,000 lines (150 iterations a thread),
+       bit-exact. T2 must provide at least 300 slots, half of the 600 loop
+       exits. The count-bit branches can add T2 slots of their own, so the
+       count alone does not prove that T2 holds the exit
+     - Synthetic patterns
    * - ``tage_en``
      - Four threads with ``TAGE_EN`` and ``AGE_EN`` each cleared and set at
        random, ``AGE_PERIOD`` at 6, at least one sweep

@@ -195,10 +195,23 @@ a weakness that a test, review or probe found, with its reason.
    deep recursion with windows of up to six branches, so delayed
    training and wrong-path history matter more there than elsewhere. The
    cause has not been narrowed down further.
-2. Test `provider_t2` fails and is listed as a known failure: on
-   `period10` the allocation passes over T2, so T3 predicts the loop exit
-   and T2 provides 4 slots (10 required). T2 provides 1,979 slots in
-   `provider_t1`, and every other table provides in its own test.
+2. Test `provider_t2` fails and is listed as a known failure. One
+   iteration of `period10` pushes 10 history bits (nine inner branches
+   and the outer one), so T2's 11 bits can tell the loop exit, but so can
+   every longer table, and the longest hit provides. In the test every
+   thread's allocations for the exit climb past T2 within its first few
+   exits. An allocation above T1 takes T3 as the second lowest candidate
+   when `lfsr[2]` is set. A new T2 entry is overruled by the alternate
+   while the thread's use-alternate counter is 8 or more (T1 entries,
+   which cannot tell the exit from the iterations before it, raise the
+   counter to as much as 11). The taken outer branch in the exit block is
+   predicted by the new entry's second counter, which starts at 3. The
+   last two mispredict and allocate above T2. Once T3 holds the exit, its
+   25 bits repeat every iteration and it predicts both slots right, so
+   nothing allocates again. T2 provides 4 slots (10 required) and T3
+   1,569. T2 provides 1,979 slots in `provider_t1`, and 2,098 in
+   `provider_t2_exit8`, where the history beyond T2's reach changes every
+   four iterations.
 3. The trace suite is small for target 2. Only four traces reach the
    2,000 reference mispredictions at which a 5% difference is outside
    run-to-run noise, so the other traces are judged only through the
