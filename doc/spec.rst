@@ -693,7 +693,10 @@ and the slot's counter that of its physical slot.
 #. Bimodal. The bimodal counter steps (section Bimodal update) only when
    ``P`` is 0.
 #. Allocation. When the final direction differs from the outcome and
-   ``P`` is below 7, the block *attempts an allocation*. The tables
+   ``P`` is below 7, the block *attempts an allocation*, unless the
+   provider was new and its own direction equals the outcome. In that
+   case only the use-alternate counter was wrong, and a longer entry
+   would not have helped. The tables
    above ``P`` whose base entry has ``u`` 0 are the candidates. The
    lowest is chosen, or the second lowest when there is one and
    ``lfsr[2]`` is set. The chosen entry is written whole: ``tag_i``, the
