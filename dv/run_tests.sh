@@ -128,12 +128,14 @@ tests+=(
 )
 
 # Targets 2 and 3: conditional MPKI over the first lines of every trace, against the
-# immediate-update reference and, on four threads, against each trace run alone
+# immediate-update reference and, on four threads, against each trace run alone. New traces
+# go at the end of the list, so that the traces already there keep their seeds.
 mpki_records=20000
+mpki_traces=(ackermann calls crc32 fnptr interp listwalk matmul pair period100 period20 period4
+             period500 quicksort sieve strsearch bstree editdist hashprobe heapsort lzpack)
 seed=60
-for trace in "$traces"/*.btr; do
-  name=$(basename "$trace" .btr)
-  tests+=("mpki_$name|$seed|+prog0=${trace%.btr} +records=$mpki_records @reference")
+for name in "${mpki_traces[@]}"; do
+  tests+=("mpki_$name|$seed|+prog0=$traces/$name +records=$mpki_records @reference")
   seed=$((seed + 1))
 done
 tests+=(
@@ -206,7 +208,8 @@ run_test() {
   fi
 }
 
-# Target 2 over the whole suite: all mispredictions against all instructions of the mpki_ runs
+# Target 2 over the whole suite: all mispredictions against all instructions of the mpki_ runs.
+# It takes every trace in the folder, so a trace missing from mpki_traces fails it.
 suite_mpki() {
   local trace name log result ours=(0 0) theirs=(0 0) line
   for trace in "$traces"/*.btr; do
