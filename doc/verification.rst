@@ -378,7 +378,10 @@ immediate-update reference, on them. ``mpki_four_a`` to ``_c`` run the
 three four-thread sets with 20,000 lines per thread and compare every
 thread with its ``mpki_<trace>`` run. ``mpki_suite`` adds the
 mispredictions and instructions of all ``mpki_<trace>`` runs and
-compares the suite's MPKI with the reference's.
+compares the suite's MPKI with the reference's. The ``mpki_<trace>``
+seeds count up from 60 in the order of the trace list in
+``dv/run_tests.sh``. A new trace is added at the end of that list, so
+the traces already there keep their seeds and their results.
 
 .. list-table::
    :header-rows: 1
@@ -394,7 +397,7 @@ compares the suite's MPKI with the reference's.
 
 A ratio is judged only when the run it is compared with has enough
 mispredictions for the margin to lie outside the spread between seeds:
-2,000 for target 2 and 500 for target 3. We ran four traces at 20,000
+2,000 for target 2 and 500 for target 3. We ran six traces at 20,000
 lines on seeds 1 to 4 with the tagged tables to measure that spread.
 
 =========  ==============  ======
@@ -403,14 +406,23 @@ Trace      Mispredictions  Spread
 quicksort  5,869 to 5,921  0.9%
 strsearch  3,490 to 3,520  0.9%
 ackermann  2,602 to 2,650  1.8%
+lzpack     3,001 to 3,064  2.1%
+hashprobe  3,996 to 4,165  4.2%
 interp     428 to 478      11%
 =========  ==============  ======
 
-Above 2,000 mispredictions the spread stays below 2%, so a 5% margin is
-outside it, and at about 450 a 20% margin is still twice the spread.
-Most traces have only a few mispredictions with the tagged tables (the
-``period`` loops, ``sieve``, ``pair``, ``matmul`` and ``crc32`` have fewer
-than 50 in the reference run). Their ratio is printed and marked as too
+Above 2,000 mispredictions the spread mostly stays near 2%, so a 5%
+margin is outside it, and at about 450 a 20% margin is still twice the
+spread. ``hashprobe`` is the exception. Its spread is close to the
+margin, so a ratio near 1.05 there can pass on one seed and fail on
+another.
+
+Nine traces reach 2,000 reference mispredictions in their first 20,000
+lines and are judged on their own: ``quicksort``, ``strsearch``,
+``ackermann`` and ``calls``, and the five data-dependent programs
+``bstree``, ``heapsort``, ``hashprobe``, ``lzpack`` and ``editdist``. The
+others have fewer (the ``period`` loops, ``sieve``, ``pair``, ``matmul``
+and ``crc32`` fewer than 50). Their ratio is printed and marked as too
 few to judge, and they count in ``mpki_suite``, which is always judged.
 
 Bound checkers

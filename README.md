@@ -97,7 +97,7 @@ All figures below come from `make test` with the tagged tables on.
 | Overridden threads granted again in the override cycle | 752 of 753, the other held by FTQ credit | | `override_cost` |
 | Flushes followed by the thread's next grant two cycles later, one thread | 1090 of 1090 | within two cycles (target 4) | `repair_latency` |
 | Flush processing cycles in which another thread lost a grant | 0 | never (target 4) | `repair_others` |
-| Conditional MPKI over the whole suite against the immediate-update model | 13.86 against 14.78 (ratio 0.94) | at most 5% above (target 2) | `mpki_suite` |
+| Conditional MPKI over the whole suite against the immediate-update model | 20.86 against 22.21 (ratio 0.94) | at most 5% above (target 2) | `mpki_suite` |
 | Largest four-thread MPKI increase over one thread, judged traces | 1.7% (strsearch) | at most 20% (target 3) | `mpki_four_a` to `_c` |
 | Longest wait of a table write for reads | 5 cycles | the specification's bound, 6 | `write_wait`, every test |
 | Training packets dropped, four threads at full rate | 0 | | `throughput` |
@@ -106,6 +106,7 @@ Target 2 per trace. A trace is judged on its own when the reference run
 mispredicts at least 2,000 times, because between seeds the ratio moves
 by about 2% at that size and by over 10% at a few hundred (the method
 is in `doc/verification.rst`). Every trace counts in the suite figure.
+Each row comes from the test `mpki_<trace>` on its own seed.
 
 | Trace | Design MPKI | Reference MPKI | Ratio | Judged |
 |---|---|---|---|---|
@@ -115,6 +116,11 @@ is in `doc/verification.rst`). Every trace counts in the suite figure.
 | calls | 25.46 | 46.84 | 0.54 | yes |
 | fnptr | 18.55 | 18.65 | 0.99 | no (1,461) |
 | interp | 3.53 | 3.77 | 0.94 | no (457) |
+| bstree | 38.92 | 39.63 | 0.98 | yes |
+| heapsort | 27.05 | 27.33 | 0.99 | yes |
+| hashprobe | 43.19 | 41.69 | 1.036 | yes, at the limit |
+| lzpack | 30.91 | 28.05 | 1.10 | yes, missed |
+| editdist | 47.65 | 62.53 | 0.76 | yes |
 
 Return mispredictions over executed returns (tests
 `returns_on_<program>` and `returns_off_<program>`):
@@ -199,40 +205,52 @@ a weakness that a test, review or probe found, with its reason.
    `period10` the allocation passes over T2, so T3 predicts the loop exit
    and T2 provides 4 slots (10 required). T2 provides 1,979 slots in
    `provider_t1`, and every other table provides in its own test.
-3. The trace suite is small for target 2. Only four traces reach the
-   2,000 reference mispredictions at which a 5% difference is outside
-   run-to-run noise, so the other traces are judged only through the
-   suite total. On `calls` the immediate-update model loses every
-   conditional to BTB slot thrash (two slots for windows of up to six
-   branches) and mispredicts all 2,532 it sees, so the ratio of 0.54
-   there says little about the tagged tables.
-4. `make pnr` and the gate-level check of the synthesized netlist from X
+3. Target 2 is missed on `lzpack`: conditional MPKI 30.91 against 28.05
+   for the immediate-update model (10.2% above, limit 5%), test
+   `mpki_lzpack`, listed as a known failure. Run by hand on seeds 1 to 4
+   the ratio is 1.079 to 1.101, so the miss is outside the spread between
+   seeds. The cause has not been narrowed down.
+4. Target 2 on `hashprobe` sits at the limit. `mpki_hashprobe` passes on
+   its own seed with a ratio of 1.036, but run by hand on seeds 1 to 4 the
+   ratio is 1.059, 1.077, 1.033 and 1.052, so three of those four seeds
+   miss the target. A change that moves the seeds can turn this test red
+   without any change in the design.
+5. Eleven of the twenty traces stay below the 2,000 reference
+   mispredictions at which a 5% difference is outside run-to-run noise,
+   so they are judged only through the suite total. On `calls` the
+   immediate-update model loses every conditional to BTB slot thrash (two
+   slots for windows of up to six branches) and mispredicts all 2,532 it
+   sees, so the ratio of 0.54 there says little about the tagged tables.
+   On `editdist` the design mispredicts 4,634 times against 6,081 for the
+   immediate-update model (ratio 0.76). The cause of that gap has not been
+   looked into.
+6. `make pnr` and the gate-level check of the synthesized netlist from X
    in Icarus do not exist yet. The `make synth` figures have no wire delay
    and an ideal clock, so they are not sign-off figures. At 245,000 cells
    the design is far past the size that lays out whole, so `make pnr`
    will have to run unit by unit or at reduced sizes.
-5. A BTB entry holds two branch slots per 32-byte window. Windows with
+7. A BTB entry holds two branch slots per 32-byte window. Windows with
    more branches (in `calls` and `ackermann`) keep evicting each other's
    slots, which is most of the return mispredictions of ackermann.
-6. Verilator simulates two-state, so the checkers' assertions against
+8. Verilator simulates two-state, so the checkers' assertions against
    unknown values on the fetch-target payload and the APB read data
    cannot fire in the top-level tests.
-7. Verilator places no coverage point on a continuous assignment, and its
+9. Verilator places no coverage point on a continuous assignment, and its
    expression coverage crashes on this testbench, so the coverage figure
    counts procedural lines and branches only (`doc/verification.rst`,
    Coverage). Most of the s2 prediction and the fold logic are
    continuous assignments.
-8. The hc_ghr and hc_upd_tage unit testbenches were written by the
-   designers of those units, with reference models of their own written
-   from the specification. The hc_ftq and hc_upd testbenches, the
-   top-level testbench, the C++ model and the checkers were written
-   without reading the RTL they check.
-9. The formal proofs of the history and the FTQ run at small sizes (a
-   32-bit buffer, eight entries). The full sizes are checked in
-   simulation by the same properties as bound assertions.
-10. Two mutants are waived (M009 and M010). The reasons are in
+10. The hc_ghr and hc_upd_tage unit testbenches were written by the
+    designers of those units, with reference models of their own written
+    from the specification. The hc_ftq and hc_upd testbenches, the
+    top-level testbench, the C++ model and the checkers were written
+    without reading the RTL they check.
+11. The formal proofs of the history and the FTQ run at small sizes (a
+    32-bit buffer, eight entries). The full sizes are checked in
+    simulation by the same properties as bound assertions.
+12. Two mutants are waived (M009 and M010). The reasons are in
     `doc/mutants.rst`.
-11. The aging sweep can clear a useful bit in the recent-row records
+13. The aging sweep can clear a useful bit in the recent-row records
     while a packet computed from the old record is still in the write
     buffer, so that packet's useful write can set the bit again. The
     specification allows it and the model follows it.
