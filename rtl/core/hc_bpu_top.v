@@ -81,8 +81,6 @@ module hc_bpu_top (
   wire [                        3:0] end_offset_s1;
   wire                               taken_s1;
   wire [                       47:1] next_pc_s1;
-  wire [                        1:0] slot_valid_s1;
-  wire [                        7:0] slot_offset_s1;
   wire [                        5:0] slot_type_s1;
   wire [                        1:0] slot_rvc_s1;
   wire [                        1:0] slot_taken_s1;
@@ -90,7 +88,6 @@ module hc_bpu_top (
   wire [                        1:0] hit_way_s1;
   wire [                        3:0] way_valid_s1;
   wire [         HC_BTB_ENTRY_W-1:0] hit_entry_s1;
-  wire [                        1:0] slot_phys_s1;
   wire [                        1:0] bim_direction_s1;
   wire [                        1:0] push_count_s1;
   wire [                        1:0] push_bits_s1;
@@ -322,8 +319,6 @@ module hc_bpu_top (
       .end_offset_s1   (end_offset_s1),
       .taken_s1        (taken_s1),
       .next_pc_s1      (next_pc_s1),
-      .slot_valid_s1   (slot_valid_s1),
-      .slot_offset_s1  (slot_offset_s1),
       .slot_type_s1    (slot_type_s1),
       .slot_rvc_s1     (slot_rvc_s1),
       .slot_taken_s1   (slot_taken_s1),
@@ -331,7 +326,6 @@ module hc_bpu_top (
       .hit_way_s1      (hit_way_s1),
       .way_valid_s1    (way_valid_s1),
       .hit_entry_s1    (hit_entry_s1),
-      .slot_phys_s1    (slot_phys_s1),
       .push_count_s1   (push_count_s1),
       .push_bits_s1    (push_bits_s1),
       .path_shift_s1   (path_shift_s1),
@@ -363,17 +357,10 @@ module hc_bpu_top (
       .pc_s1            (pc_s1),
       .end_offset_s1    (end_offset_s1),
       .taken_s1         (taken_s1),
-      .next_pc_s1       (next_pc_s1),
-      .slot_valid_s1    (slot_valid_s1),
-      .slot_offset_s1   (slot_offset_s1),
-      .slot_type_s1     (slot_type_s1),
-      .slot_rvc_s1      (slot_rvc_s1),
-      .slot_taken_s1    (slot_taken_s1),
       .hit_s1           (hit_s1),
       .hit_way_s1       (hit_way_s1),
       .way_valid_s1     (way_valid_s1),
       .hit_entry_s1     (hit_entry_s1),
-      .slot_phys_s1     (slot_phys_s1),
       .bim_direction_s1 (bim_direction_s1),
       .head_s1          (head_s1),
       .path_s1          (path_s1),

@@ -38,8 +38,6 @@ module hc_btb (
     output wire [ 3:0] end_offset_s1,
     output wire        taken_s1,
     output wire [47:1] next_pc_s1,
-    output wire [ 1:0] slot_valid_s1,
-    output wire [ 7:0] slot_offset_s1,
     output wire [ 5:0] slot_type_s1,
     output wire [ 1:0] slot_rvc_s1,
     output wire [ 1:0] slot_taken_s1,
@@ -49,7 +47,6 @@ module hc_btb (
     output wire [ 1:0] hit_way_s1,
     output wire [ 3:0] way_valid_s1,
     output wire [76:0] hit_entry_s1,
-    output wire [ 1:0] slot_phys_s1,
 
     // history bits
     output wire [1:0] push_count_s1,
@@ -85,12 +82,9 @@ module hc_btb (
   wire [ 4*HC_BTB_WAYS-1:0] way_end;
   wire [   HC_BTB_WAYS-1:0] way_taken;
   wire [47*HC_BTB_WAYS-1:0] way_next_pc;
-  wire [ 2*HC_BTB_WAYS-1:0] way_slot_valid;
-  wire [ 8*HC_BTB_WAYS-1:0] way_slot_offset;
   wire [ 6*HC_BTB_WAYS-1:0] way_slot_type;
   wire [ 2*HC_BTB_WAYS-1:0] way_slot_rvc;
   wire [ 2*HC_BTB_WAYS-1:0] way_slot_taken;
-  wire [ 2*HC_BTB_WAYS-1:0] way_slot_phys;
   wire [ 2*HC_BTB_WAYS-1:0] way_push_count;
   wire [ 2*HC_BTB_WAYS-1:0] way_push_bits;
   wire [ 2*HC_BTB_WAYS-1:0] way_win_valid;
@@ -103,12 +97,9 @@ module hc_btb (
   reg  [               3:0] end_offset_mux;
   reg                       taken_mux;
   reg  [              47:1] next_pc_mux;
-  reg  [               1:0] slot_valid_mux;
-  reg  [               7:0] slot_offset_mux;
   reg  [               5:0] slot_type_mux;
   reg  [               1:0] slot_rvc_mux;
   reg  [               1:0] slot_taken_mux;
-  reg  [               1:0] slot_phys_mux;
   reg  [               1:0] push_count_mux;
   reg  [               1:0] push_bits_mux;
   reg  [HC_BTB_ENTRY_W-1:0] hit_entry_mux;
@@ -186,12 +177,9 @@ module hc_btb (
           .end_offset    (way_end[4*w+:4]),
           .taken         (way_taken[w]),
           .next_pc       (way_next_pc[47*w+:47]),
-          .slot_valid    (way_slot_valid[2*w+:2]),
-          .slot_offset   (way_slot_offset[8*w+:8]),
           .slot_type     (way_slot_type[6*w+:6]),
           .slot_rvc      (way_slot_rvc[2*w+:2]),
           .slot_taken    (way_slot_taken[2*w+:2]),
-          .slot_phys     (way_slot_phys[2*w+:2]),
           .push_count    (way_push_count[2*w+:2]),
           .push_bits     (way_push_bits[2*w+:2]),
           .window_valid  (way_win_valid[2*w+:2]),
@@ -224,43 +212,34 @@ module hc_btb (
   // leaves every field zero except the window fall-through.
   integer k;
   always @(*) begin
-    end_offset_mux  = predict_hit_s1 ? 4'd0 : 4'd15;
-    taken_mux       = 1'b0;
-    next_pc_mux     = predict_hit_s1 ? {47{1'b0}} : next_window_pc_s1;
-    slot_valid_mux  = 2'd0;
-    slot_offset_mux = 8'd0;
-    slot_type_mux   = 6'd0;
-    slot_rvc_mux    = 2'd0;
-    slot_taken_mux  = 2'd0;
-    slot_phys_mux   = 2'd0;
-    push_count_mux  = 2'd0;
-    push_bits_mux   = 2'd0;
-    hit_entry_mux   = {HC_BTB_ENTRY_W{1'b0}};
+    end_offset_mux = predict_hit_s1 ? 4'd0 : 4'd15;
+    taken_mux      = 1'b0;
+    next_pc_mux    = predict_hit_s1 ? {47{1'b0}} : next_window_pc_s1;
+    slot_type_mux  = 6'd0;
+    slot_rvc_mux   = 2'd0;
+    slot_taken_mux = 2'd0;
+    push_count_mux = 2'd0;
+    push_bits_mux  = 2'd0;
+    hit_entry_mux  = {HC_BTB_ENTRY_W{1'b0}};
     for (k = 0; k < HC_BTB_WAYS; k = k + 1) begin
-      end_offset_mux  = end_offset_mux | ({4{select_s1[k]}} & way_end[4*k+:4]);
-      taken_mux       = taken_mux | (select_s1[k] & way_taken[k]);
-      next_pc_mux     = next_pc_mux | ({47{select_s1[k]}} & way_next_pc[47*k+:47]);
-      slot_valid_mux  = slot_valid_mux | ({2{select_s1[k]}} & way_slot_valid[2*k+:2]);
-      slot_offset_mux = slot_offset_mux | ({8{select_s1[k]}} & way_slot_offset[8*k+:8]);
-      slot_type_mux   = slot_type_mux | ({6{select_s1[k]}} & way_slot_type[6*k+:6]);
-      slot_rvc_mux    = slot_rvc_mux | ({2{select_s1[k]}} & way_slot_rvc[2*k+:2]);
-      slot_taken_mux  = slot_taken_mux | ({2{select_s1[k]}} & way_slot_taken[2*k+:2]);
-      slot_phys_mux   = slot_phys_mux | ({2{select_s1[k]}} & way_slot_phys[2*k+:2]);
-      push_count_mux  = push_count_mux | ({2{select_s1[k]}} & way_push_count[2*k+:2]);
-      push_bits_mux   = push_bits_mux | ({2{select_s1[k]}} & way_push_bits[2*k+:2]);
-      hit_entry_mux   = hit_entry_mux | ({HC_BTB_ENTRY_W{lookup_select_s1[k]}} & entry_s1[k]);
+      end_offset_mux = end_offset_mux | ({4{select_s1[k]}} & way_end[4*k+:4]);
+      taken_mux      = taken_mux | (select_s1[k] & way_taken[k]);
+      next_pc_mux    = next_pc_mux | ({47{select_s1[k]}} & way_next_pc[47*k+:47]);
+      slot_type_mux  = slot_type_mux | ({6{select_s1[k]}} & way_slot_type[6*k+:6]);
+      slot_rvc_mux   = slot_rvc_mux | ({2{select_s1[k]}} & way_slot_rvc[2*k+:2]);
+      slot_taken_mux = slot_taken_mux | ({2{select_s1[k]}} & way_slot_taken[2*k+:2]);
+      push_count_mux = push_count_mux | ({2{select_s1[k]}} & way_push_count[2*k+:2]);
+      push_bits_mux  = push_bits_mux | ({2{select_s1[k]}} & way_push_bits[2*k+:2]);
+      hit_entry_mux  = hit_entry_mux | ({HC_BTB_ENTRY_W{lookup_select_s1[k]}} & entry_s1[k]);
     end
   end
 
   assign end_offset_s1 = end_offset_mux;
   assign taken_s1 = taken_mux;
   assign next_pc_s1 = next_pc_mux;
-  assign slot_valid_s1 = slot_valid_mux;
-  assign slot_offset_s1 = slot_offset_mux;
   assign slot_type_s1 = slot_type_mux;
   assign slot_rvc_s1 = slot_rvc_mux;
   assign slot_taken_s1 = slot_taken_mux;
-  assign slot_phys_s1 = slot_phys_mux;
   assign hit_entry_s1 = hit_entry_mux;
 
   // History bits of the block

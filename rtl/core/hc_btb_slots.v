@@ -19,12 +19,9 @@ module hc_btb_slots (
     output wire [ 3:0] end_offset,
     output wire        taken,
     output wire [47:1] next_pc,
-    output wire [ 1:0] slot_valid,
-    output wire [ 7:0] slot_offset,
     output wire [ 5:0] slot_type,
     output wire [ 1:0] slot_rvc,
     output wire [ 1:0] slot_taken,
-    output wire [ 1:0] slot_phys,
     output wire [ 1:0] push_count,
     output wire [ 1:0] push_bits,
 
@@ -46,6 +43,7 @@ module hc_btb_slots (
   wire [         3:0] offset       [0:HC_SLOTS-1];
   wire [         2:0] branch_type  [0:HC_SLOTS-1];
   wire [HC_SLOTS-1:0] rvc;
+  wire [HC_SLOTS-1:0] slot_valid;
   wire [        47:1] target       [0:HC_SLOTS-1];
 
   wire                use_0;
@@ -105,16 +103,12 @@ module hc_btb_slots (
   assign slot_valid[0] = first_valid;
   assign slot_valid[1] = second_valid && !first_taken;
 
-  assign slot_offset[3:0] = slot_valid[0] ? offset[first_phys] : 4'd0;
-  assign slot_offset[7:4] = slot_valid[1] ? offset[second_phys] : 4'd0;
   assign slot_type[2:0] = slot_valid[0] ? branch_type[first_phys] : 3'd0;
   assign slot_type[5:3] = slot_valid[1] ? branch_type[second_phys] : 3'd0;
   assign slot_rvc[0] = slot_valid[0] && rvc[first_phys];
   assign slot_rvc[1] = slot_valid[1] && rvc[second_phys];
   assign slot_taken[0] = first_taken;
   assign slot_taken[1] = slot_valid[1] && second_taken;
-  assign slot_phys[0] = slot_valid[0] && first_phys;
-  assign slot_phys[1] = slot_valid[1] && second_phys;
 
   // History bits
   assign first_cond = slot_valid[0] && (slot_type[2:0] == HC_TYPE_COND);

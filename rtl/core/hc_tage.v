@@ -35,17 +35,10 @@ module hc_tage (
     input  wire [47:1] pc_s1,
     input  wire [ 3:0] end_offset_s1,
     input  wire        taken_s1,
-    input  wire [47:1] next_pc_s1,
-    input  wire [ 1:0] slot_valid_s1,
-    input  wire [ 7:0] slot_offset_s1,
-    input  wire [ 5:0] slot_type_s1,
-    input  wire [ 1:0] slot_rvc_s1,
-    input  wire [ 1:0] slot_taken_s1,
     input  wire        hit_s1,
     input  wire [ 1:0] hit_way_s1,
     input  wire [ 3:0] way_valid_s1,
     input  wire [76:0] hit_entry_s1,
-    input  wire [ 1:0] slot_phys_s1,
     output wire [ 1:0] bim_direction_s1,
 
     // window slots of the s1 block, in offset order
@@ -176,20 +169,6 @@ module hc_tage (
   reg [1:0] push_bits_s3;
   reg path_shift_s3;
   reg [1:0] path_bits_s3;
-
-  // The fast block's slots and next PC are rebuilt from the window slots in
-  // s2, so only its end offset and taken bit are kept for the override compare.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PcWidth+4*HC_SLOTS+2*HC_OFFSET_W+2*HC_TYPE_W-1:0] fast_unused = {
-    next_pc_s1,
-    slot_valid_s1,
-    slot_offset_s1,
-    slot_type_s1,
-    slot_rvc_s1,
-    slot_taken_s1,
-    slot_phys_s1
-  };
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Bimodal base
   // Row is bim_idx[12:4] and entry is bim_idx[3:0] of the spec's index
