@@ -13,10 +13,11 @@ cover: depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang -I . hc_ras.v fv_ras.sv --top fv_ras
+read_slang -I . hc_ras_restore.v hc_ras.v fv_ras.sv --top fv_ras
 prep -top fv_ras
 
 [files]
 hc_params.vh ../rtl/include/hc_params.vh
+hc_ras_restore.v ../rtl/core/hc_ras_restore.v
 hc_ras.v ../rtl/core/hc_ras.v
 fv_ras.sv

@@ -10,6 +10,7 @@ rtl/core/hc_tage.v
 rtl/core/hc_ghr_fold_push.v
 rtl/core/hc_ghr_fold_tree.v
 rtl/core/hc_ghr.v
+rtl/core/hc_ras_restore.v
 rtl/core/hc_ras.v
 rtl/core/hc_ftq_first_free.v
 rtl/core/hc_ftq_fetch.v

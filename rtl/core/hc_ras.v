@@ -72,8 +72,6 @@ module hc_ras (
   wire                    repair_restart;
   wire                    repair_branch;
   wire                    repair_push;
-  wire                    repair_pop;
-  wire [             4:0] repair_low;
   wire [            47:1] repair_return;
   wire [HC_RAS_PTR_W-1:0] repair_push_ptr;
   wire [HC_RAS_PTR_W-1:0] repair_pop_ptr;
@@ -81,11 +79,7 @@ module hc_ras (
   wire [HC_RAS_PTR_W-1:0] repair_ptr_next;
   wire [            47:1] repair_top_next;
 
-  wire [   HC_TYPE_W-1:0] ovr_taken_type;
-  wire                    ovr_taken_rvc;
   wire                    ovr_push;
-  wire                    ovr_pop;
-  wire [             4:0] ovr_low;
   wire [            47:1] ovr_return;
   wire [HC_RAS_PTR_W-1:0] ovr_push_ptr;
   wire [HC_RAS_PTR_W-1:0] ovr_pop_ptr;
@@ -115,44 +109,51 @@ module hc_ras (
   assign pop_ptr_s1 = ras_ptr_s1 - 4'd1;
   assign below_s1 = entry_value[{tid_s1, pop_ptr_s1}];
 
-  // Repair operation
+  // Repair restore
+  // A flush carries one branch. It goes into both slot fields with only slot 0
+  // marked taken, which turns the restore's slot select into plain wires.
   assign repair_restart = (repair_kind == HC_FLUSH_RESTART);
   assign repair_branch = (repair_kind == HC_FLUSH_MISPREDICT) && repair_taken;
-  assign repair_push = repair_branch
-                    && ((repair_type == HC_TYPE_CALL) || (repair_type == HC_TYPE_INDCALL));
-  assign repair_pop = repair_branch && (repair_type == HC_TYPE_RET);
-
-  assign repair_low = {1'b0, repair_offset} + (repair_rvc ? 5'd1 : 5'd2);
-  assign repair_return = {
-    repair_start_pc + {{(WindowWidth - 1) {1'b0}}, repair_low[4]}, repair_low[3:0]
-  };
-
-  assign repair_push_ptr = repair_ras_ptr + 4'd1;
-  assign repair_pop_ptr = repair_ras_ptr - 4'd1;
   assign repair_below = entry_value[{repair_tid, repair_pop_ptr}];
 
-  assign repair_ptr_next = repair_push ? repair_push_ptr :
-                           repair_pop ? repair_pop_ptr : repair_ras_ptr;
-  assign repair_top_next = repair_push ? repair_return : repair_pop ? repair_below : repair_ras_top;
+  hc_ras_restore u_repair_restore (
+      .slot_type     ({2{repair_type}}),
+      .slot_rvc      ({2{repair_rvc}}),
+      .slot_taken    ({1'b0, repair_branch}),
+      .window_pc     (repair_start_pc),
+      .end_offset    (repair_offset),
+      .ras_ptr       (repair_ras_ptr),
+      .ras_top       (repair_ras_top),
+      .below         (repair_below),
+      .push          (repair_push),
+      .return_address(repair_return),
+      .push_ptr      (repair_push_ptr),
+      .pop_ptr       (repair_pop_ptr),
+      .ptr_next      (repair_ptr_next),
+      .top_next      (repair_top_next)
+  );
 
-  // Override operation
+  // Override restore
   // The final block comes from s3 flops, so this path is short. Its stack
   // operation is the s1 one, applied on top of the restored pointer.
-  assign ovr_taken_type = ovr_slot_taken_s3[0] ? ovr_slot_type_s3[2:0] : ovr_slot_type_s3[5:3];
-  assign ovr_taken_rvc = ovr_slot_taken_s3[0] ? ovr_slot_rvc_s3[0] : ovr_slot_rvc_s3[1];
-  assign ovr_push = (|ovr_slot_taken_s3)
-                 && ((ovr_taken_type == HC_TYPE_CALL) || (ovr_taken_type == HC_TYPE_INDCALL));
-  assign ovr_pop = (|ovr_slot_taken_s3) && (ovr_taken_type == HC_TYPE_RET);
-
-  assign ovr_low = {1'b0, ovr_end_offset_s3} + (ovr_taken_rvc ? 5'd1 : 5'd2);
-  assign ovr_return = {ovr_pc_s3 + {{(WindowWidth - 1) {1'b0}}, ovr_low[4]}, ovr_low[3:0]};
-
-  assign ovr_push_ptr = ovr_ras_ptr_s3 + 4'd1;
-  assign ovr_pop_ptr = ovr_ras_ptr_s3 - 4'd1;
   assign ovr_below = entry_value[{ovr_tid_s3, ovr_pop_ptr}];
 
-  assign ovr_ptr_next = ovr_push ? ovr_push_ptr : ovr_pop ? ovr_pop_ptr : ovr_ras_ptr_s3;
-  assign ovr_top_next = ovr_push ? ovr_return : ovr_pop ? ovr_below : ovr_ras_top_s3;
+  hc_ras_restore u_ovr_restore (
+      .slot_type     (ovr_slot_type_s3),
+      .slot_rvc      (ovr_slot_rvc_s3),
+      .slot_taken    (ovr_slot_taken_s3),
+      .window_pc     (ovr_pc_s3),
+      .end_offset    (ovr_end_offset_s3),
+      .ras_ptr       (ovr_ras_ptr_s3),
+      .ras_top       (ovr_ras_top_s3),
+      .below         (ovr_below),
+      .push          (ovr_push),
+      .return_address(ovr_return),
+      .push_ptr      (ovr_push_ptr),
+      .pop_ptr       (ovr_pop_ptr),
+      .ptr_next      (ovr_ptr_next),
+      .top_next      (ovr_top_next)
+  );
 
   // Thread state
   genvar t;
