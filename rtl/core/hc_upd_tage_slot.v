@@ -1,7 +1,8 @@
 // One block slot's training step on the seven tagged entries. The live
 // provider moves its counter, its useful bits and the thread's use-alternate
-// counter, and a wrong final direction allocates in one of the two lowest
-// free tables above the provider or wears down every table above it.
+// counter. A wrong final direction allocates in one of the two lowest free
+// tables above the provider or wears down every table above it, unless the
+// provider was new and right and only the use-alternate choice failed.
 module hc_upd_tage_slot (
     input wire       step_valid,
     input wire       step_phys,
@@ -66,7 +67,12 @@ module hc_upd_tage_slot (
   wire [TABLES-1:0] second = remaining & (~remaining + 1'b1);
   wire [TABLES-1:0] chosen = (lfsr_pick & |remaining) ? second : lowest;
 
-  assign attempt = step_valid & (final_dir != step_taken) & |above_provider;
+  // Allocation attempt
+  // A right new provider means the alternate was used wrongly, and a longer
+  // entry would not help, so we leave the tables and the LFSR alone.
+  wire alternate_only_wrong = provider_new & provider_right;
+
+  assign attempt = step_valid & (final_dir != step_taken) & ~alternate_only_wrong & |above_provider;
 
   wire [TABLES-1:0] allocate = attempt ? chosen : {TABLES{1'b0}};
   wire [TABLES-1:0] decay = (attempt & ~|candidates) ? above_provider : {TABLES{1'b0}};

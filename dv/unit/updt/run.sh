@@ -6,7 +6,7 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 build=${BUILD_DIR:-$root/build/unit/updt}
 mkdir -p "$build"
 
-tests="quiet provider provider_gone useful usealt allocate decay two_slots tage_off top_provider qualify"
+tests="quiet provider provider_gone useful usealt allocate decay two_slots tage_off top_provider new_provider qualify"
 seeds="1 2 3 4 5 6 7 8"
 passed=0
 failed=0

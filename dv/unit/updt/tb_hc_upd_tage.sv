@@ -172,6 +172,7 @@ module tb_hc_upd_tage;
     bit [1:0]   provider_trained;
     bit [1:0]   decayed;
     bit [1:0]   allocating;
+    bit [1:0]   spared;
   } result_t;
 
   function automatic bit slot_trains(stim_t s, int b);
@@ -235,8 +236,11 @@ module tb_hc_upd_tage;
         end
       end
 
-      // Allocation
-      if (final_dir != taken && provider < 7) begin
+      // Allocation, skipped when a new provider was right and only the
+      // use-alternate choice made the final direction wrong
+      if (final_dir != taken && provider < 7 && provider_new && provider_dir == taken) begin
+        r.spared[b] = 1;
+      end else if (final_dir != taken && provider < 7) begin
         int found[$];
         r.attempt = 1;
         for (int t = provider + 1; t <= 7; t++) if (entry_u(entry[t]) == 0) found.push_back(t);
@@ -598,8 +602,9 @@ module tb_hc_upd_tage;
     // The fresh entry equals the base: the allocation still writes it whole
     set_snap_entry(s, 1, own_entry(s, 1, 2'd0, 3'd3, 3'd3));
     check(s, r);
-    expect_true(tage_wr_valid_u2 == 7'b0000001 && alloc_attempt_u2 && tage_wr_mask_u2[21:0] == 22'h3FFFFF,
-                "unchanged allocation");
+    expect_true(
+        tage_wr_valid_u2 == 7'b0000001 && alloc_attempt_u2 && tage_wr_mask_u2[21:0] == 22'h3FFFFF,
+        "unchanged allocation");
   endtask
 
   task automatic test_decay();
@@ -711,6 +716,119 @@ module tb_hc_upd_tage;
     expect_true(!alloc_attempt_u2, "P = 7 attempted an allocation");
     expect_true(tage_wr_valid_u2 == 7'b1000000 && dut_entry(7) == own_entry(s, 7, 2'd0, 3'd3, 3'd4),
                 "T7 counter up, u down");
+  endtask
+
+  task automatic test_new_provider();
+    stim_t   s;
+    result_t r;
+
+    // New provider right, alternate used and wrong: the provider and the
+    // use-alternate counter train, T4 at u 0 is not allocated
+    s = quiet_one_slot();
+    set_provider(s, 2, 1);
+    set_snap_entry(s, 2, own_entry(s, 2, 2'd1, 3'd3, 3'd4));
+    set_snap_entry(s, 4, make_entry(2'd0, 12'h555, 2'd0, 3'd3, 3'd3));
+    s.taken = 2'b01;
+    set_slot_dirs(s, 0, 1, 0, 1, 0);
+    check(s, r);
+    expect_true(r.spared == 2'b01, "reference: slot 0 spared");
+    expect_true(!alloc_attempt_u2, "right new provider attempted an allocation");
+    expect_true(tage_wr_valid_u2 == 7'b0000010 && dut_entry(2) == own_entry(s, 2, 2'd2, 3'd3, 3'd5),
+                "T2 counter and u up, nothing else");
+    expect_true(usealt_wr_u2 && usealt_value_u2 == 4'h7, "thread 1 counter 8 to 7");
+
+    // Same without a candidate: no table above P wears down
+    set_snap_entry(s, 4, make_entry(2'd0, 12'h555, 2'd1, 3'd3, 3'd3));
+    check(s, r);
+    expect_true(!alloc_attempt_u2 && tage_wr_valid_u2 == 7'b0000010,
+                "u down above a right new provider");
+
+    // Not taken on physical slot 1
+    set_block_slot(s, 0, 1, 1, HC_TYPE_COND, 4'd6);
+    s.taken = 2'b00;
+    set_slot_dirs(s, 0, 0, 1, 1, 1);
+    check(s, r);
+    expect_true(!alloc_attempt_u2 && tage_wr_valid_u2 == 7'b0000010 && dut_entry(2) == own_entry(
+                s, 2, 2'd2, 3'd2, 3'd4), "not-taken right new provider");
+
+    // The snapshot bits decide even when the provider entry has gone
+    set_recent(s, 2, make_entry(s.tid, snap_tag(s, 2) ^ 12'h010, 2'd1, 3'd3, 3'd4));
+    check(s, r);
+    expect_true(!alloc_attempt_u2 && tage_wr_valid_u2 == 0 && !usealt_wr_u2,
+                "gone right new provider");
+
+    // New provider wrong and used: allocation in T4, u down, counter up
+    s = quiet_one_slot();
+    set_provider(s, 2, 1);
+    set_snap_entry(s, 2, own_entry(s, 2, 2'd1, 3'd3, 3'd4));
+    set_snap_entry(s, 4, make_entry(2'd0, 12'h555, 2'd0, 3'd3, 3'd3));
+    s.taken = 2'b01;
+    set_slot_dirs(s, 0, 0, 1, 1, 0);
+    check(s, r);
+    expect_true(alloc_attempt_u2, "wrong new provider did not attempt");
+    expect_true(tage_wr_valid_u2 == 7'b0001010, "T2 training and T4 allocation");
+    expect_true(dut_entry(2) == own_entry(s, 2, 2'd0, 3'd3, 3'd5), "T2 counter up, u down");
+    expect_true(dut_entry(4) == own_entry(s, 4, 2'd0, 3'd3, 3'd4) && dut_mask(4) == 22'h3FFFFF,
+                "T4 fresh entry");
+    expect_true(usealt_wr_u2 && usealt_value_u2 == 4'h9, "thread 1 counter 8 to 9");
+
+    // New provider and alternate both wrong
+    set_slot_dirs(s, 0, 0, 0, 1, 0);
+    check(s, r);
+    expect_true(alloc_attempt_u2 && tage_wr_valid_u2 == 7'b0001010 && !usealt_wr_u2,
+                "both wrong, new provider");
+
+    // New provider wrong without a candidate: T3 to T7 wear down
+    set_snap_entry(s, 4, make_entry(2'd0, 12'h555, 2'd1, 3'd3, 3'd3));
+    check(s, r);
+    expect_true(alloc_attempt_u2 && tage_wr_valid_u2 == 7'b1111110, "wear down above T2");
+
+    // Old provider wrong: allocation, no use-alternate step
+    s = quiet_one_slot();
+    set_provider(s, 3, 0);
+    set_snap_entry(s, 3, own_entry(s, 3, 2'd2, 3'd3, 3'd3));
+    set_snap_entry(s, 5, make_entry(2'd0, 12'h555, 2'd0, 3'd3, 3'd3));
+    s.taken = 2'b01;
+    set_slot_dirs(s, 0, 0, 1, 0, 0);
+    check(s, r);
+    expect_true(alloc_attempt_u2, "wrong old provider did not attempt");
+    expect_true(tage_wr_valid_u2 == 7'b0010100 && dut_entry(5) == own_entry(s, 5, 2'd0, 3'd3, 3'd4),
+                "T3 training and T5 allocation");
+    expect_true(!usealt_wr_u2, "old provider moved use-alternate");
+
+    // Old provider with a right direction but a wrong final one still
+    // attempts. The predictor never records this, but the rule needs both
+    // bits.
+    set_slot_dirs(s, 0, 1, 0, 0, 0);
+    check(s, r);
+    expect_true(alloc_attempt_u2 && tage_wr_valid_u2 == 7'b0010100, "right old provider");
+
+    // Two slots: slot 0 spared, slot 1 with an old provider wrong allocates
+    s = quiet();
+    set_provider(s, 2, 0);
+    set_snap_entry(s, 2, own_entry(s, 2, 2'd1, 3'd3, 3'd4));
+    set_snap_entry(s, 4, make_entry(2'd0, 12'h555, 2'd0, 3'd3, 3'd3));
+    s.taken = 2'b11;
+    set_slot_dirs(s, 0, 1, 0, 1, 0);
+    set_slot_dirs(s, 1, 0, 0, 0, 0);
+    check(s, r);
+    expect_true(r.spared == 2'b01 && r.allocating == 2'b10, "reference: slot 1 allocates");
+    expect_true(alloc_attempt_u2 && tage_wr_valid_u2 == 7'b0001010, "slot 1 attempt");
+    expect_true(dut_entry(2) == own_entry(s, 2, 2'd2, 3'd4, 3'd5), "T2 both counters up, u up");
+    expect_true(dut_entry(4) == own_entry(s, 4, 2'd0, 3'd4, 3'd3), "T4 from slot 1");
+
+    // The other way round: slot 0 allocates, slot 1 is spared
+    set_slot_dirs(s, 0, 0, 0, 0, 0);
+    set_slot_dirs(s, 1, 1, 0, 1, 0);
+    check(s, r);
+    expect_true(r.spared == 2'b10 && r.allocating == 2'b01, "reference: slot 0 allocates");
+    expect_true(alloc_attempt_u2 && dut_entry(4) == own_entry(s, 4, 2'd0, 3'd3, 3'd4),
+                "T4 from slot 0");
+
+    // Both spared
+    set_slot_dirs(s, 0, 1, 0, 1, 0);
+    check(s, r);
+    expect_true(!alloc_attempt_u2 && tage_wr_valid_u2 == 7'b0000010, "two spared slots");
   endtask
 
   task automatic test_qualify();
@@ -826,6 +944,7 @@ module tb_hc_upd_tage;
     int decay_then_allocate = 0;
     int provider_steps = 0;
     int usealt_writes = 0;
+    int spared = 0;
     int writes = 0;
     for (int n = 0; n < count; n++) begin
       stim_t   s = random_stim();
@@ -838,6 +957,7 @@ module tb_hc_upd_tage;
       decay_then_allocate += (r.decayed[0] && r.allocating[1]);
       provider_steps += (r.provider_trained == 2'b11);
       usealt_writes += r.usealt_wr;
+      spared += (r.spared != 0);
       writes += (r.wr_valid != 0);
     end
     $display(
@@ -845,13 +965,14 @@ module tb_hc_upd_tage;
         count, writes, attempts, allocations, both_allocating);
     $display("random: %0d wearing down, %0d then allocating, %0d provider steps on both slots",
              decays, decay_then_allocate, provider_steps);
-    $display("random: %0d use-alternate writes", usealt_writes);
+    $display("random: %0d use-alternate writes, %0d spared by a right new provider", usealt_writes,
+             spared);
     // The rule mix must be reached or the comparison means little.
     expect_true(writes > count / 4 && attempts > count / 10 && allocations > count / 20,
                 "random mix too thin for writes or allocations");
     expect_true(
         both_allocating > 0 && decay_then_allocate > 0 && decays > 0 && provider_steps > 0
-                && usealt_writes > 0,
+                && usealt_writes > 0 && spared > 0,
         "random mix missed a rule");
   endtask
 
@@ -880,6 +1001,7 @@ module tb_hc_upd_tage;
       "two_slots": test_two_slots();
       "tage_off": test_tage_off();
       "top_provider": test_top_provider();
+      "new_provider": test_new_provider();
       "qualify": test_qualify();
       "random": test_random(count);
       default: fail($sformatf("unknown test %s", test));
