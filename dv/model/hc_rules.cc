@@ -633,8 +633,10 @@ Packet train(const Block &block, const Outcome &outcome, const RecentRows &recen
       }
     }
 
-    // Allocation above the provider
-    if (tage.final_taken[i] == taken || provider >= kTageTables) continue;
+    // Allocation above the provider. A new provider that was right lost only through the
+    // use-alternate counter, and a longer entry would not have helped, so none is tried.
+    bool alternate_only = tage.provider_new[i] && tage.provider_taken[i] == taken;
+    if (tage.final_taken[i] == taken || provider >= kTageTables || alternate_only) continue;
     attempt = true;
     std::array<unsigned, kTageTables> candidate{};
     unsigned candidates = 0;

@@ -790,6 +790,145 @@ void test_tage_provider_update() {
   EXPECT(packet.empty());
 }
 
+void test_tage_new_provider() {
+  // New provider T3 said taken, the alternate said not taken and was used, the branch was taken
+  Block block = tagged_block(3, false);
+  TageSnapshot &tage = block.snapshot.tage;
+  tage.entry[2] = tage_set_ctr(tagged(0x12, 0, 3, 0), 1, 4);
+  tage.provider_taken[0] = true;
+  tage.provider_new[0] = true;
+  RecentRows recent;
+  uint16_t lfsr = 0xACE1;
+  unsigned usealt = 8;
+  Packet packet = train(block, resolved_slot(true), recent, lfsr, usealt);
+  EXPECT(packet.tage[2].valid && packet.tage[2].mask == ((7u << 3) | (3u << 6)));
+  EXPECT(tage_ctr(packet.tage[2].entry, 1) == 5 && tage_u(packet.tage[2].entry) == 1);
+  EXPECT(usealt == 7 && lfsr == 0xACE1 && !packet.bim.valid && !packet.btb.valid);
+  for (unsigned table = 3; table < kTageTables; table++) EXPECT(!packet.tage[table].valid);
+
+  // Candidates above it are left alone too
+  tage.entry[3] = tage_set_u(tage.entry[3], 0);
+  tage.entry[5] = tage_set_u(tage.entry[5], 0);
+  usealt = 8;
+  packet = train(block, resolved_slot(true), recent, lfsr, usealt);
+  EXPECT(lfsr == 0xACE1 && usealt == 7);
+  for (unsigned table = 3; table < kTageTables; table++) EXPECT(!packet.tage[table].valid);
+
+  // New provider wrong: it was used and the branch went the other way, so T4 is allocated
+  block = tagged_block(3, true);
+  block.snapshot.tage.entry[2] = tage_set_ctr(tagged(0x12, 0, 3, 0), 1, 4);
+  block.snapshot.tage.entry[3] = tage_set_u(block.snapshot.tage.entry[3], 0);
+  block.snapshot.tage.alternate_taken[0] = false;
+  block.snapshot.tage.provider_new[0] = true;
+  lfsr = 0xACE1;
+  usealt = 8;
+  packet = train(block, resolved_slot(false), recent, lfsr, usealt);
+  EXPECT(lfsr == 0xE270 && usealt == 9);
+  EXPECT(packet.tage[3].valid && packet.tage[3].mask == kTageEntryMask);
+  EXPECT(packet.tage[3].entry == ((0x13u << 8) | (3u << 3) | 3u));
+  EXPECT(packet.tage[2].mask == 7u << 3 && tage_ctr(packet.tage[2].entry, 1) == 3);
+
+  // New provider and used alternate both wrong
+  block.snapshot.tage.alternate_taken[0] = true;
+  lfsr = 0xACE1;
+  usealt = 8;
+  packet = train(block, resolved_slot(false), recent, lfsr, usealt);
+  EXPECT(lfsr == 0xE270 && usealt == 8 && packet.tage[3].mask == kTageEntryMask);
+
+  // Old provider wrong: T3 with u 1 is not new, and with no candidate every table above decays
+  block = tagged_block(3, true);
+  block.snapshot.tage.entry[2] = tage_set_ctr(tagged(0x12, 0, 3, 1), 1, 4);
+  block.snapshot.tage.alternate_taken[0] = false;
+  lfsr = 0xACE1;
+  usealt = 8;
+  packet = train(block, resolved_slot(false), recent, lfsr, usealt);
+  EXPECT(lfsr == 0xE270 && usealt == 8);
+  EXPECT(packet.tage[2].mask == ((7u << 3) | (3u << 6)) && tage_u(packet.tage[2].entry) == 0);
+  for (unsigned table = 3; table < kTageTables; table++) {
+    EXPECT(packet.tage[table].valid && packet.tage[table].mask == 3u << 6);
+    EXPECT(tage_u(packet.tage[table].entry) == 0);
+  }
+
+  // No provider: a bimodal misprediction still allocates in T1
+  block = tagged_block(0, false);
+  block.snapshot.tage.entry[0] = tage_set_u(block.snapshot.tage.entry[0], 0);
+  lfsr = 0xACE1;
+  packet = train(block, resolved_slot(true), recent, lfsr, usealt);
+  EXPECT(lfsr == 0xE270 && packet.tage[0].mask == kTageEntryMask && packet.bim.valid);
+
+  // From a real lookup: new T5 says not taken, T2 says taken and is used, the branch falls through.
+  // T6 is a candidate, but nothing is allocated.
+  Tables tables;
+  tables.btb[0][0x103] = put_slot(make_entry(1, 0), 0, make_slot(9, kCond, 0x8008100));
+  put_tage(tables, 1, 0x603, tagged(3, 1, 6, 1));
+  put_tage(tables, 4, 0x603, tagged(3, 1, 3, 0));
+  put_tage(tables, 6, 0x603, tagged(3, 0, 7, 1));
+  History empty;
+  block = predict_final(tables, 1, 0x8008060, true, nullptr, empty, true, 8);
+  EXPECT(block.taken && block.snapshot.tage.provider == 5 && tage_u(block.snapshot.tage.entry[5]) == 0);
+  Outcome outcome = mispredict(9, kCond, false, 0x8008074);
+  outcome.resolved[0] = true;
+  lfsr = 0xACE1;
+  usealt = 8;
+  packet = train(block, outcome, recent, lfsr, usealt);
+  EXPECT(lfsr == 0xACE1 && usealt == 7 && !packet.btb.valid && !packet.bim.valid);
+  EXPECT(packet.tage[4].valid && packet.tage[4].mask == ((7u << 0) | (3u << 6)));
+  EXPECT(tage_ctr(packet.tage[4].entry, 0) == 2 && tage_u(packet.tage[4].entry) == 1);
+  EXPECT(!packet.tage[5].valid && !packet.tage[6].valid && !packet.tage[1].valid);
+
+  // With the use-alternate counter at 7 T5 is used, and when the branch is taken T6 is allocated
+  block = predict_final(tables, 1, 0x8008060, true, nullptr, empty, true, 7);
+  EXPECT(!block.taken && block.snapshot.tage.provider_new[0] && !block.snapshot.tage.final_taken[0]);
+  outcome = mispredict(9, kCond, true, 0x8008100);
+  outcome.resolved[0] = true;
+  outcome.taken[0] = true;
+  lfsr = 0xACE1;
+  usealt = 7;
+  packet = train(block, outcome, recent, lfsr, usealt);
+  EXPECT(lfsr == 0xE270 && usealt == 8 && !packet.btb.valid);
+  EXPECT(packet.tage[5].valid && packet.tage[5].mask == kTageEntryMask && packet.tage[5].index == 0x603);
+  EXPECT(packet.tage[5].entry == tage_new_entry(3, 1, 0, true) && !packet.tage[6].valid);
+  EXPECT(packet.tage[4].mask == 7u && tage_ctr(packet.tage[4].entry, 0) == 4);
+
+  // Two slots: slot 0 falls through as the used alternate said, slot 1 is the right new provider
+  // overruled. T3 u goes down and then up, which shows the order, and nothing is allocated.
+  block = tagged_block(3, false);
+  block.slots = 2;
+  block.slot[0] = BlockSlot{2, kCond, false, false, 0};
+  block.slot[1] = BlockSlot{4, kCond, false, true, 1};
+  TageSnapshot &pair = block.snapshot.tage;
+  pair.entry[2] = tage_set_ctr(tagged(0x12, 0, 4, 0), 1, 3);
+  pair.entry[3] = tage_set_u(pair.entry[3], 0);
+  pair.provider_taken = {true, false};
+  pair.alternate_taken = {false, true};
+  pair.provider_new = {true, true};
+  pair.final_taken = {false, true};
+  outcome = mispredict(4, kCond, false, 0x100A);
+  outcome.resolved = {true, true};
+  lfsr = 0xACE1;
+  usealt = 8;
+  packet = train(block, outcome, recent, lfsr, usealt);
+  EXPECT(lfsr == 0xACE1 && usealt == 8 && !packet.btb.valid && !packet.bim.valid);
+  EXPECT(packet.tage[2].valid && packet.tage[2].mask == ((7u << 0) | (7u << 3) | (3u << 6)));
+  EXPECT(tage_ctr(packet.tage[2].entry, 0) == 3 && tage_ctr(packet.tage[2].entry, 1) == 2);
+  EXPECT(tage_u(packet.tage[2].entry) == 1);
+  for (unsigned table = 3; table < kTageTables; table++) EXPECT(!packet.tage[table].valid);
+
+  // Slot 1 with the new provider used and wrong allocates T4, and the LFSR advances once
+  pair.entry[2] = tage_set_ctr(pair.entry[2], 1, 4);
+  pair.provider_taken = {true, true};
+  pair.alternate_taken = {false, false};
+  lfsr = 0xACE1;
+  usealt = 8;
+  packet = train(block, outcome, recent, lfsr, usealt);
+  EXPECT(lfsr == 0xE270 && usealt == 10);
+  EXPECT(packet.tage[2].mask == ((7u << 0) | (7u << 3)) && tage_u(packet.tage[2].entry) == 0);
+  EXPECT(tage_ctr(packet.tage[2].entry, 0) == 3 && tage_ctr(packet.tage[2].entry, 1) == 3);
+  EXPECT(packet.tage[3].valid && packet.tage[3].mask == kTageEntryMask);
+  EXPECT(packet.tage[3].entry == ((0x13u << 8) | (3u << 3) | 3u));
+  for (unsigned table = 4; table < kTageTables; table++) EXPECT(!packet.tage[table].valid);
+}
+
 void test_aging_rules() {
   // Records accepted before the aging write lose the column bit, a same-cycle record keeps it
   RecentRows recent;
@@ -1695,6 +1834,7 @@ int main(int argc, char **argv) {
       {"tage_choice", test_tage_choice},
       {"tage_allocate", test_tage_allocate},
       {"tage_provider_update", test_tage_provider_update},
+      {"tage_new_provider", test_tage_new_provider},
       {"aging_rules", test_aging_rules},
       {"model_flow", test_model_flow},
       {"model_returns", test_model_returns},
