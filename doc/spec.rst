@@ -694,7 +694,9 @@ and the slot's counter that of its physical slot.
    ``P`` is 0.
 #. Allocation. When the final direction differs from the outcome and
    ``P`` is below 7, the block *attempts an allocation*, unless the
-   provider was new and its own direction equals the outcome. In that
+   snapshot marks the provider as new and its provider direction equals
+   the outcome (even when the provider's base entry no longer holds its
+   tag). In that
    case only the use-alternate counter was wrong, and a longer entry
    would not have helped. The tables
    above ``P`` whose base entry has ``u`` 0 are the candidates. The
