@@ -2,8 +2,8 @@
 // tables. A retired block becomes a packet of at most one masked write per
 // table in u2, starting from the newest of the last eight accepted writes to
 // its rows, and enters a four-packet write buffer in u3 unless the buffer is
-// full. The aging sweep takes a tagged port whenever the buffer leaves it
-// free, and after reset the initialization sweep owns every port.
+// full. The buffer shares each tagged port with the aging sweep, and after
+// reset the initialization sweep owns every port.
 module hc_upd (
     input wire clk,
     input wire rst_n,
@@ -349,7 +349,7 @@ module hc_upd (
   wire [  TABLES*ROW_W-1:0] wbuf_tage_wr_row;
   wire [ TABLES*DATA_W-1:0] wbuf_tage_wr_data;
   wire [ TABLES*DATA_W-1:0] wbuf_tage_wr_mask;
-  wire [        TABLES-1:0] age_waiting;
+  wire [        TABLES-1:0] age_request;
 
   hc_upd_wbuf u_wbuf (
       .clk            (clk),
@@ -375,7 +375,8 @@ module hc_upd (
       .bim_rd_row_s0  (bim_rd_row_s0),
       .tage_rd_en_s1  (tage_rd_en_s1),
       .tage_rd_row_s1 (tage_rd_row_s1),
-      .age_waiting    (age_waiting),
+      .age_request    (age_request),
+      .age_row        (age_row),
       .count          (wbuf_count),
       .btb_wr_en      (wbuf_btb_wr_en),
       .btb_wr_row     (wbuf_btb_wr_row),
@@ -389,6 +390,7 @@ module hc_upd (
       .tage_wr_row    (wbuf_tage_wr_row),
       .tage_wr_data   (wbuf_tage_wr_data),
       .tage_wr_mask   (wbuf_tage_wr_mask),
+      .age_grant      (age_go),
       .grant_stall    (grant_stall),
       .wait_blocked   (wait_blocked)
   );
@@ -401,13 +403,10 @@ module hc_upd (
       .age_period    (age_period),
       .stat_valid    (train_valid_u2),
       .stat_cond     (stat_cond_u2),
-      .tage_rd_en_s1 (tage_rd_en_s1),
-      .tage_rd_row_s1(tage_rd_row_s1),
-      .buffer_write  (wbuf_tage_wr_en),
-      .age_wr_en     (age_go),
+      .age_grant     (age_go),
+      .age_request   (age_request),
       .age_wr_row    (age_row),
       .age_entry_mask(age_entry_mask),
-      .age_waiting   (age_waiting),
       .age_busy      (age_busy)
   );
 
@@ -424,16 +423,16 @@ module hc_upd (
   assign bim_wr_mask = sweep_active ? {HC_BIM_DATA_W{1'b1}} : wbuf_bim_wr_mask;
 
   // Tagged write ports
-  // The buffer wins over the aging sweep, but the sweep may take a port that
-  // the buffer is holding back for a read. The s1 row compare therefore
-  // drives the row, data and mask select here as well as the enables.
+  // At most one of the buffer and the aging sweep has the port. Its grant
+  // comes out of the s1 row compare, which therefore drives the row, data
+  // and mask select here as well as the enables.
   generate
     for (table_index = 0; table_index < TABLES; table_index = table_index + 1) begin : g_port
       wire buffer = wbuf_tage_wr_en[table_index];
       wire [DATA_W-1:0] age_mask = {age_entry_mask, age_entry_mask};
 
       assign tage_wr_en[table_index] = sweep_active ? sweep_write : buffer | age_go[table_index];
-      assign tage_wr_age[table_index] = ~sweep_active & age_go[table_index];
+      assign tage_wr_age[table_index] = age_go[table_index];
       assign tage_wr_row[table_index*ROW_W+:ROW_W] = sweep_active ? sweep_row
           : buffer ? wbuf_tage_wr_row[table_index*ROW_W+:ROW_W]
           : age_row[table_index*ROW_W+:ROW_W];

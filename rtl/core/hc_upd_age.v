@@ -1,8 +1,8 @@
 // Useful-bit aging of the tagged tables. We count retired conditional
 // branches, and every 2^AGE_PERIOD of them start a sweep that clears one u
 // column (bit 7, then bit 6 on the next sweep) in every row of the seven
-// tables. Each table walks its own row pointer and writes only in cycles in
-// which the buffer leaves its port free and the s1 read is on another row.
+// tables. Each table walks its own row pointer and asks the write buffer for
+// the table's port, which it shares with the buffered writes.
 module hc_upd_age (
     input wire clk,
     input wire rst_n,
@@ -12,14 +12,11 @@ module hc_upd_age (
     input wire       stat_valid,
     input wire [1:0] stat_cond,
 
-    input wire        tage_rd_en_s1,
-    input wire [69:0] tage_rd_row_s1,
-    input wire [ 6:0] buffer_write,
+    input wire [6:0] age_grant,
 
-    output wire [ 6:0] age_wr_en,
+    output wire [ 6:0] age_request,
     output wire [69:0] age_wr_row,
     output wire [21:0] age_entry_mask,
-    output wire [ 6:0] age_waiting,
     output wire        age_busy
 );
 
@@ -65,12 +62,10 @@ module hc_upd_age (
   generate
     for (table_index = 0; table_index < TABLES; table_index = table_index + 1) begin : g_table
       wire [ROW_W-1:0] pointer = row_pointer[table_index*ROW_W+:ROW_W];
-      wire read_conflict = tage_rd_en_s1 & (tage_rd_row_s1[table_index*ROW_W+:ROW_W] == pointer);
-      wire pending = sweep_active & ~table_done[table_index];
 
-      assign row_go[table_index] = pending & ~buffer_write[table_index] & ~read_conflict;
+      assign age_request[table_index] = sweep_active & ~table_done[table_index];
+      assign row_go[table_index] = age_grant[table_index];
       assign row_last[table_index] = &pointer;
-      assign age_waiting[table_index] = pending & read_conflict;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -104,7 +99,6 @@ module hc_upd_age (
   wire [HC_TAGE_ENTRY_W-1:0] column_mask = {{(HC_TAGE_ENTRY_W - HC_TAGE_U_W) {1'b0}}, ~column_low, column_low}
                                            << HC_TE_U_LSB;
 
-  assign age_wr_en      = row_go;
   assign age_wr_row     = row_pointer;
   assign age_entry_mask = column_mask;
   assign age_busy       = sweep_active;

@@ -1,8 +1,10 @@
 // Four training packets wait here in order, and only the oldest one writes.
 // Each of its pending writes goes in any cycle in which the prediction does
 // not read that row (s0 for the BTB and bimodal, s1 for the tagged tables),
-// and the packet leaves with its last write. After four blocked cycles in a
-// row we ask the arbiter for one cycle without a grant, which frees the rows.
+// and the packet leaves with its last write. A tagged port is shared with the
+// aging sweep, and when both sides can go a per-table bit picks one and flips.
+// After four blocked cycles in a row we ask the arbiter for one cycle without
+// a grant, which frees the rows.
 module hc_upd_wbuf (
     input wire clk,
     input wire rst_n,
@@ -29,7 +31,9 @@ module hc_upd_wbuf (
     input wire [ 8:0] bim_rd_row_s0,
     input wire        tage_rd_en_s1,
     input wire [69:0] tage_rd_row_s1,
-    input wire [ 6:0] age_waiting,
+
+    input wire [ 6:0] age_request,
+    input wire [69:0] age_row,
 
     output wire [  2:0] count,
     output wire [  3:0] btb_wr_en,
@@ -44,6 +48,7 @@ module hc_upd_wbuf (
     output wire [ 69:0] tage_wr_row,
     output wire [307:0] tage_wr_data,
     output wire [307:0] tage_wr_mask,
+    output wire [  6:0] age_grant,
 
     output wire grant_stall,
     output wire wait_blocked
@@ -115,6 +120,7 @@ module hc_upd_wbuf (
   wire btb_read_conflict = btb_rd_en_s0 & (btb_rd_row_s0 == head_btb_row);
   wire bim_read_conflict = bim_rd_en_s0 & (bim_rd_row_s0 == head_bim_row);
   wire [TABLES-1:0] tage_read_conflict;
+  wire [TABLES-1:0] age_read_conflict;
   wire [TABLES*ROW_W-1:0] head_tage_row;
 
   genvar table_index;
@@ -125,12 +131,33 @@ module hc_upd_wbuf (
       assign head_tage_row[table_index*ROW_W+:ROW_W] = row;
       assign tage_read_conflict[table_index] = tage_rd_en_s1
           & (tage_rd_row_s1[table_index*ROW_W+:ROW_W] == row);
+      assign age_read_conflict[table_index] = tage_rd_en_s1
+          & (tage_rd_row_s1[table_index*ROW_W+:ROW_W] == age_row[table_index*ROW_W+:ROW_W]);
     end
   endgenerate
 
   wire btb_go = issue_enable & head_btb_pending & ~btb_read_conflict;
   wire bim_go = issue_enable & head_bim_pending & ~bim_read_conflict;
-  wire [TABLES-1:0] tage_go = {TABLES{issue_enable}} & head_tage_pending & ~tage_read_conflict;
+
+  // Tagged port sharing
+  // Each side compares its own row with s1 first, and the priority bit only
+  // picks between the two results, which keeps the path to the write enables
+  // one compare and two gates deep.
+  reg [TABLES-1:0] sweep_priority;
+  wire [TABLES-1:0] buffer_can_go = {TABLES{issue_enable}} & head_tage_pending & ~tage_read_conflict;
+  wire [TABLES-1:0] age_can_go = {TABLES{issue_enable}} & age_request & ~age_read_conflict;
+  wire [TABLES-1:0] port_meet = buffer_can_go & age_can_go;
+  wire [TABLES-1:0] tage_go = buffer_can_go & ~(port_meet & sweep_priority);
+  wire [TABLES-1:0] age_go = age_can_go & ~(port_meet & ~sweep_priority);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_priority <= {TABLES{1'b0}};
+    end else begin
+      sweep_priority <= sweep_priority ^ port_meet;
+    end
+  end
+
   wire leave = (count_q != 3'd0)
              & (~head_btb_pending | btb_go)
              & (~head_bim_pending | bim_go)
@@ -187,13 +214,14 @@ module hc_upd_wbuf (
   assign count = count_q;
 
   // Wait bound
-  // A blocked cycle is one in which a write of the oldest packet or of the
-  // aging sweep waits for a read of its row. The grant stall is registered,
-  // so it acts in the cycle after the fourth blocked cycle.
-  wire blocked = (issue_enable & ((head_btb_pending & btb_read_conflict)
-                                | (head_bim_pending & bim_read_conflict)
-                                | (|(head_tage_pending & tage_read_conflict))))
-               | (|age_waiting);
+  // Only a wait for a read makes a cycle blocked. A side that lost the port
+  // to the other one does not count, because it wins their next meeting.
+  // The grant stall is registered, so it acts in the cycle after the fourth
+  // blocked cycle.
+  wire blocked = issue_enable & ((head_btb_pending & btb_read_conflict)
+                               | (head_bim_pending & bim_read_conflict)
+                               | (|(head_tage_pending & tage_read_conflict))
+                               | (|(age_request & age_read_conflict)));
 
   reg [WAIT_W-1:0] blocked_count;
   reg grant_stall_q;
@@ -252,5 +280,6 @@ module hc_upd_wbuf (
   endgenerate
 
   assign tage_wr_en = tage_go;
+  assign age_grant  = age_go;
 
 endmodule
