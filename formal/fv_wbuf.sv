@@ -1,4 +1,7 @@
 // Training write buffer against a queue of accepted packets
+// The aging sweep is modelled abstractly by a free request and a free row per
+// table, so the sweep side may ask, give up or move to another row in any
+// cycle. That includes everything hc_upd_age does.
 module fv_wbuf (
     input logic clk,
 
@@ -24,7 +27,9 @@ module fv_wbuf (
     input logic [ 8:0] bim_rd_row_s0,
     input logic        tage_rd_en_s1,
     input logic [69:0] tage_rd_row_s1,
-    input logic [ 6:0] age_waiting
+
+    input logic [ 6:0] age_request,
+    input logic [69:0] age_row
 );
 
   `include "hc_params.vh"
@@ -45,6 +50,7 @@ module fv_wbuf (
   logic [ 69:0] tage_wr_row;
   logic [307:0] tage_wr_data;
   logic [307:0] tage_wr_mask;
+  logic [  6:0] age_grant;
   logic         grant_stall;
   logic         wait_blocked;
 
@@ -77,7 +83,8 @@ module fv_wbuf (
       .bim_rd_row_s0  (bim_rd_row_s0),
       .tage_rd_en_s1  (tage_rd_en_s1),
       .tage_rd_row_s1 (tage_rd_row_s1),
-      .age_waiting    (age_waiting),
+      .age_request    (age_request),
+      .age_row        (age_row),
       .count          (count),
       .btb_wr_en      (btb_wr_en),
       .btb_wr_row     (btb_wr_row),
@@ -91,6 +98,7 @@ module fv_wbuf (
       .tage_wr_row    (tage_wr_row),
       .tage_wr_data   (tage_wr_data),
       .tage_wr_mask   (tage_wr_mask),
+      .age_grant      (age_grant),
       .grant_stall    (grant_stall),
       .wait_blocked   (wait_blocked)
   );
@@ -183,6 +191,20 @@ module fv_wbuf (
     end
   end
 
+  // Reference priority bits, 1 where the sweep wins the next meeting
+  logic [6:0] ref_sweep_first;
+  wire  [6:0] buffer_can_go;
+  wire  [6:0] age_can_go;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ref_sweep_first <= '0;
+    else ref_sweep_first <= ref_sweep_first ^ (buffer_can_go & age_can_go);
+  end
+
+  always_comb begin
+    if (rst_n) assert (ref_sweep_first == u_wbuf.sweep_priority);
+  end
+
   // Tagged writes of the oldest packet, in the half that index bit 0 picks
   genvar t;
   generate
@@ -193,6 +215,11 @@ module fv_wbuf (
       wire [43:0] head_data = head_idx[0] ? {head_entry, 22'd0} : {22'd0, head_entry};
       wire [43:0] head_row_mask = head_idx[0] ? {head_mask, 22'd0} : {22'd0, head_mask};
       wire read_here = tage_rd_en_s1 && tage_rd_row_s1[10*t+:10] == head_idx[10:1];
+      wire age_read_here = tage_rd_en_s1 && tage_rd_row_s1[10*t+:10] == age_row[10*t+:10];
+
+      assign buffer_can_go[t] = issue_enable && ref_count != 3'd0 && ref_tage_pending[ref_head][t] &&
+                                !read_here;
+      assign age_can_go[t] = issue_enable && age_request[t] && !age_read_here;
 
       always_comb begin
         if (rst_n && tage_wr_en[t]) begin
@@ -202,8 +229,18 @@ module fv_wbuf (
           assert (tage_wr_mask[44*t+:44] == head_row_mask);
           assert (!(tage_rd_en_s1 && tage_rd_row_s1[10*t+:10] == tage_wr_row[10*t+:10]));
         end
-        if (rst_n && ref_count != 3'd0 && issue_enable && ref_tage_pending[ref_head][t] && !read_here)
-          assert (tage_wr_en[t]);
+        if (rst_n && age_grant[t]) begin
+          assert (issue_enable && age_request[t] && !age_read_here);
+          assert (!tage_wr_en[t]);
+        end
+      end
+
+      // Port sharing against the priority bits
+      always_comb begin
+        if (rst_n) begin
+          assert (tage_wr_en[t] == (buffer_can_go[t] && !(age_can_go[t] && ref_sweep_first[t])));
+          assert (age_grant[t] == (age_can_go[t] && !(buffer_can_go[t] && !ref_sweep_first[t])));
+        end
       end
     end
   endgenerate
@@ -229,18 +266,27 @@ module fv_wbuf (
     end
   end
 
-  // Four cycles without reads or enqueues drain the buffer.
+  // Four cycles without reads, enqueues or sweep requests drain the buffer.
+  // With the sweep asking, each tagged write can lose the port once, so
+  // eight cycles drain it.
   logic [2:0] quiet_cycles;
-  wire quiet = issue_enable && !btb_rd_en_s0 && !bim_rd_en_s0 && !tage_rd_en_s1 && !enq_valid;
+  logic [3:0] shared_quiet_cycles;
+  wire shared_quiet = issue_enable && !btb_rd_en_s0 && !bim_rd_en_s0 && !tage_rd_en_s1 && !enq_valid;
+  wire quiet = shared_quiet && age_request == 7'd0;
+  wire head_first = ref_count != 3'd0 && (ref_tage_pending[ref_head] & ref_sweep_first) == 7'd0;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !quiet) quiet_cycles <= '0;
     else if (quiet_cycles != 3'd4) quiet_cycles <= quiet_cycles + 3'd1;
+    if (!rst_n || !shared_quiet) shared_quiet_cycles <= '0;
+    else if (shared_quiet_cycles != 4'd8) shared_quiet_cycles <= shared_quiet_cycles + 4'd1;
   end
 
   always_comb begin
     if (rst_n) assert (4'(count) + 4'(quiet_cycles) <= 4'd4);
     if (rst_n && quiet_cycles == 3'd4) assert (count == 3'd0);
+    if (rst_n) assert (5'(count) * 5'd2 + 5'(shared_quiet_cycles) <= 5'd8 + 5'(head_first));
+    if (rst_n && shared_quiet_cycles == 4'd8) assert (count == 3'd0);
   end
 
   // Agreement with the buffer state, which closes the induction
@@ -294,9 +340,11 @@ module fv_wbuf (
 
   // Wait bound
   // The arbiter grants nothing in a grant_stall cycle, so that cycle has no
-  // s0 read and the next one no s1 read. An aging write waits only for an
-  // s1 read. We count, per write of the oldest packet, the cycles it has
-  // waited so far, and the specification bounds that at six.
+  // s0 read and the next one no s1 read. We count, per write of the oldest
+  // packet and per sweep row, the cycles it has waited so far. The
+  // specification bounds that at six for BTB and bimodal writes and for a
+  // tagged write that meets no sweep request, and at twelve for a tagged
+  // write and a sweep row in general.
   logic stall_last;
 
   always_ff @(posedge clk) begin
@@ -308,26 +356,45 @@ module fv_wbuf (
     if (rst_n) begin
       assume (!grant_stall || (!btb_rd_en_s0 && !bim_rd_en_s0));
       assume (!stall_last || !tage_rd_en_s1);
-      assume (age_waiting == 7'd0 || tage_rd_en_s1);
     end
   end
 
+  // A side has lost once it could go and the other side wrote instead, and a
+  // tagged write has met the sweep once the sweep asked for its table while
+  // it waited. Both flags cover the cycles counted so far.
   logic [2:0] btb_waited;
   logic [2:0] bim_waited;
-  logic [2:0] tage_waited[7];
+  logic [3:0] tage_waited[7];
+  logic [3:0] age_waited[7];
+  logic [6:0] tage_lost;
+  logic [6:0] tage_met_sweep;
+  logic [6:0] age_lost;
   wire btb_waits = issue_enable && ref_count != 3'd0 && ref_btb_pending[ref_head] && !btb_write;
   wire bim_waits = issue_enable && ref_count != 3'd0 && ref_bim_pending[ref_head] && !bim_wr_en;
   wire [6:0] tage_waits = {7{issue_enable && ref_count != 3'd0}} & ref_tage_pending[ref_head] & ~tage_wr_en;
+  wire [6:0] age_waits = {7{issue_enable}} & age_request & ~age_grant;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       btb_waited <= '0;
       bim_waited <= '0;
-      for (int i = 0; i < 7; i++) tage_waited[i] <= '0;
+      tage_lost <= '0;
+      tage_met_sweep <= '0;
+      age_lost <= '0;
+      for (int i = 0; i < 7; i++) begin
+        tage_waited[i] <= '0;
+        age_waited[i]  <= '0;
+      end
     end else begin
       btb_waited <= btb_waits ? btb_waited + 3'd1 : 3'd0;
       bim_waited <= bim_waits ? bim_waited + 3'd1 : 3'd0;
-      for (int i = 0; i < 7; i++) tage_waited[i] <= tage_waits[i] ? tage_waited[i] + 3'd1 : 3'd0;
+      tage_lost <= tage_waits & (tage_lost | buffer_can_go);
+      tage_met_sweep <= tage_waits & (tage_met_sweep | age_request);
+      age_lost <= age_waits & (age_lost | age_can_go);
+      for (int i = 0; i < 7; i++) begin
+        tage_waited[i] <= tage_waits[i] ? tage_waited[i] + 4'd1 : 4'd0;
+        age_waited[i]  <= age_waits[i] ? age_waited[i] + 4'd1 : 4'd0;
+      end
     end
   end
 
@@ -335,7 +402,11 @@ module fv_wbuf (
     if (rst_n) begin
       assert (btb_waited <= 3'd6);
       assert (bim_waited <= 3'd6);
-      for (int i = 0; i < 7; i++) assert (tage_waited[i] <= 3'd6);
+      for (int i = 0; i < 7; i++) begin
+        assert (tage_waited[i] <= 4'd12);
+        assert (age_waited[i] <= 4'd12);
+        if (!tage_met_sweep[i]) assert (tage_waited[i] <= 4'd6);
+      end
     end
   end
 
@@ -351,11 +422,21 @@ module fv_wbuf (
     g_table[1].read_here,
     g_table[0].read_here
   };
-  wire expect_blocked = (issue_enable && ref_count != 3'd0
-                         && ((ref_btb_pending[ref_head] && btb_read_here)
-                             || (ref_bim_pending[ref_head] && bim_read_here)
-                             || (ref_tage_pending[ref_head] & tage_read_here) != 7'd0))
-                        || age_waiting != 7'd0;
+  wire [6:0] age_read_here = {
+    g_table[6].age_read_here,
+    g_table[5].age_read_here,
+    g_table[4].age_read_here,
+    g_table[3].age_read_here,
+    g_table[2].age_read_here,
+    g_table[1].age_read_here,
+    g_table[0].age_read_here
+  };
+  wire expect_blocked = issue_enable
+                        && ((ref_count != 3'd0
+                             && ((ref_btb_pending[ref_head] && btb_read_here)
+                                 || (ref_bim_pending[ref_head] && bim_read_here)
+                                 || (ref_tage_pending[ref_head] & tage_read_here) != 7'd0))
+                            || (age_request & age_read_here) != 7'd0);
   logic [2:0] blocked_run;
   logic expect_stall;
 
@@ -389,14 +470,32 @@ module fv_wbuf (
       if (!stall_last) begin
         assert (btb_waited <= u_wbuf.blocked_count);
         assert (bim_waited <= u_wbuf.blocked_count);
-        for (int i = 0; i < 7; i++) assert (tage_waited[i] <= u_wbuf.blocked_count);
+      end
+    end
+  end
+
+  // A side that lost has the priority bit until it writes. Before its loss
+  // a side waits only for reads, which run up the blocked count, and the
+  // loss can restart the count once.
+  wire [3:0] read_wait_limit = stall_last ? 4'd5 : 4'(u_wbuf.blocked_count);
+
+  always_comb begin
+    if (rst_n) begin
+      assert ((tage_lost & ~tage_met_sweep) == 7'd0);
+      assert ((tage_lost & ref_sweep_first) == 7'd0);
+      assert ((age_lost & ~ref_sweep_first) == 7'd0);
+      for (int i = 0; i < 7; i++) begin
+        assert (tage_waited[i] <= read_wait_limit + (tage_lost[i] ? 4'd6 : 4'd0));
+        assert (age_waited[i] <= read_wait_limit + (age_lost[i] ? 4'd6 : 4'd0));
       end
     end
   end
 
   // Longest waits
   always_comb begin
-    if (rst_n) cover (tage_waited[0] == 3'd5);
+    if (rst_n) cover (tage_waited[0] == 4'd11);
+    if (rst_n) cover (age_waited[0] == 4'd11);
+    if (rst_n) cover (!tage_met_sweep[0] && tage_waited[0] == 4'd5);
     if (rst_n) cover (btb_waited == 3'd4);
   end
 

@@ -7,7 +7,7 @@ timeout 1800
 prove: mode prove
 prove: depth 2
 cover: mode cover
-cover: depth 8
+cover: depth 16
 
 [engines]
 smtbmc bitwuzla
