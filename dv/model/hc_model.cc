@@ -722,10 +722,11 @@ int Model::end_cycle() {
     result |= mismatch(thread_name("override", override_tid_), "override", "none");
   }
 
-  // Buffered writes that could have gone. Any of them waiting for a read makes the cycle blocked.
+  // Buffered BTB and bimodal writes that could have gone. Any write waiting for a read makes the cycle blocked.
   bool blocked = false;
-  if (!buffer_.empty() && buffer_.front().enqueue_cycle < now_) {
-    Buffered &oldest = buffer_.front();
+  const bool buffer_ready = !buffer_.empty() && buffer_.front().enqueue_cycle < now_;
+  if (buffer_ready) {
+    const Buffered &oldest = buffer_.front();
     const Packet &packet = oldest.packet;
     if (packet.btb.valid && !oldest.btb_done) {
       if (granted_ && btb_set(grant_pc_, grant_tid_) == packet.btb.set) {
@@ -741,35 +742,55 @@ int Model::end_cycle() {
         result |= mismatch("bim write", "row " + dec(packet.bim.row()), "none");
       }
     }
-    for (unsigned table = 0; table < kTageTables; table++) {
-      const TageWrite &write = packet.tage[table];
-      if (!write.valid || oldest.tage_done[table]) continue;
-      if (read_row(table, write.row())) {
-        blocked = true;
-      } else {
-        result |= mismatch("tage write T" + dec(table + 1), "row " + dec(write.row()), "none");
-      }
-    }
-    if (oldest.finished()) buffer_.pop_front();
   }
 
-  // Aging rows that could have been written
-  if (age_running_ && age_start_ <= now_) {
-    bool finished = true;
-    for (unsigned table = 0; table < kTageTables; table++) {
-      if (age_done(table)) continue;
-      // A read of the pointer's row makes the cycle blocked even when the
-      // buffer holds the port
-      if (tage_written_[table] == 1 + kSourceBuffer && read_row(table, age_pointer_[table])) blocked = true;
-      if (!tage_written_[table]) {
-        if (read_row(table, age_pointer_[table])) {
-          blocked = true;
-        } else {
-          result |= mismatch("tage write T" + dec(table + 1) + " aging", "row " + dec(age_pointer_[table]), "none");
-        }
-      }
-      finished &= age_done(table);
+  // Tagged ports: the oldest packet and the aging sweep each go when their row is not
+  // read, and the priority bit picks one when both can. The state below is rebuilt as
+  // it was at the start of the cycle, before this cycle's writes.
+  const bool sweeping = age_running_ && age_start_ <= now_;
+  for (unsigned table = 0; table < kTageTables; table++) {
+    const unsigned written = tage_written_[table];
+    if (written == 1 + kSourceInit) continue;
+    const bool buffer_wrote = written == 1 + kSourceBuffer;
+    const bool sweep_wrote = written == 1 + kSourceAging;
+
+    bool buffer_pending = false;
+    unsigned buffer_row = 0;
+    if (buffer_ready) {
+      const Buffered &oldest = buffer_.front();
+      const TageWrite &write = oldest.packet.tage[table];
+      buffer_pending = write.valid && (!oldest.tage_done[table] || buffer_wrote);
+      buffer_row = write.row();
     }
+    const bool sweep_pending = sweeping && (!age_done(table) || sweep_wrote);
+    const unsigned sweep_row = age_pointer_[table] - (sweep_wrote ? 1 : 0);
+    const bool buffer_can = buffer_pending && !read_row(table, buffer_row);
+    const bool sweep_can = sweep_pending && !read_row(table, sweep_row);
+    if ((buffer_pending && !buffer_can) || (sweep_pending && !sweep_can)) blocked = true;
+
+    unsigned expected = 0;
+    if (buffer_can && sweep_can) {
+      expected = 1 + (sweep_first_[table] ? kSourceAging : kSourceBuffer);
+      sweep_first_[table] = !sweep_first_[table];
+    } else if (buffer_can) {
+      expected = 1 + kSourceBuffer;
+    } else if (sweep_can) {
+      expected = 1 + kSourceAging;
+    }
+    if (written == expected) continue;
+    auto text = [&](unsigned source) -> std::string {
+      if (source == 1 + kSourceBuffer) return "buffer row " + dec(buffer_row);
+      if (source == 1 + kSourceAging) return "aging row " + dec(sweep_row);
+      return "none";
+    };
+    result |= mismatch("tage write T" + dec(table + 1) + " port", text(expected), text(written));
+  }
+  if (buffer_ready && buffer_.front().finished()) buffer_.pop_front();
+
+  // The sweep ends with the cycle of its last write
+  if (sweeping) {
+    bool finished = true;
+    for (unsigned table = 0; table < kTageTables; table++) finished &= age_done(table);
     if (finished) age_running_ = false;
   }
 

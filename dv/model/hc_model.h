@@ -95,6 +95,8 @@ class Model {
   uint64_t next_pc(unsigned tid) const { return threads_[tid % kThreads].next_pc; }
   bool aging() const { return age_running_; }
   unsigned aging_column() const { return age_column_; }
+  bool sweep_first(unsigned table) const { return sweep_first_[table % kTageTables]; }
+  unsigned blocked_run() const { return blocked_cycles_; }
 
   // Rows the s1 read of this cycle must show, for flows that are not about the read
   bool expected_read(std::array<unsigned, kTageTables> &rows);
@@ -215,6 +217,9 @@ class Model {
   unsigned age_column_ = 7;
   unsigned age_next_column_ = 7;
   std::array<unsigned, kTageTables> age_pointer_{};
+
+  // Port priority of each tagged table, set when the sweep wins the next meeting
+  std::array<bool, kTageTables> sweep_first_{};
 
   // Write wait bound
   unsigned blocked_cycles_ = 0;

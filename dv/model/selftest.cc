@@ -1484,7 +1484,7 @@ void test_model_aging() {
   EXPECT(wrong_column.tage_write(1, 0, 0, (1ull << 6) | (1ull << 28), kSourceAging) != 0 &&
          contains(wrong_column.last_mismatch, "tage write T1 aging mask"));
   Model skipped = model;
-  EXPECT(skipped.end_cycle() != 0 && contains(skipped.last_mismatch, "aging expected=row 0 seen=none"));
+  EXPECT(skipped.end_cycle() != 0 && contains(skipped.last_mismatch, "port expected=aging row 0 seen=none"));
   result |= age_step(model, pointer, 7);
   result |= model.end_cycle();
   cycle++;
@@ -1530,6 +1530,159 @@ void test_model_aging() {
     result |= age_step(model, pointer, 6);
   });
   EXPECT(result == 0 && pointer == same_rows(2));
+}
+
+// Thread 0 trains two mispredicted blocks into T1 row 0x40 while the first
+// aging sweep runs, and thread 1 reads chosen rows to hold one side back
+void test_model_port_priority() {
+  Model model;
+  model.echo = false;
+  int64_t now = 0;
+  sweep(model, now);
+  int64_t cycle = now;
+
+  Tables &tables = model.tables();
+  tables.btb[0][0x80] = put_slot(make_entry(0, 0), 0, make_slot(6, kCond, 0x1100));
+  tables.btb[0][0x81] = put_slot(make_entry(0, 0), 0, make_slot(2, kCond, 0x1100));
+  const uint64_t column = (uint64_t(1) << 7) | (uint64_t(1) << (7 + kTageEntryWidth));
+  const uint64_t first_entry = (0x80 << 8) | 0x1C;
+  const uint64_t second_entry = uint64_t((0x81 << 8) | 0x1C) << kTageEntryWidth;
+  const uint64_t low_half = (uint64_t(1) << kTageEntryWidth) - 1;
+  std::array<unsigned, kTageTables> pointer{};
+  int result = 0;
+
+  // Sweep rows of this cycle except the tables in skip and the rows read in s1
+  auto age_rows = [&](Model &target, std::array<unsigned, kTageTables> &rows, unsigned skip) {
+    std::array<unsigned, kTageTables> read{};
+    bool reading = target.expected_read(read);
+    int status = 0;
+    for (unsigned table = 0; table < kTageTables; table++) {
+      if ((skip >> table & 1) || rows[table] >= kTageRows || (reading && read[table] == rows[table])) continue;
+      status |= target.tage_write(table + 1, rows[table]++, 0, column, kSourceAging);
+    }
+    return status;
+  };
+  auto step = [&](const std::function<void()> &body) {
+    start_cycle(model, cycle);
+    body();
+    result |= model.end_cycle();
+    cycle++;
+  };
+
+  // Both blocks retire mispredicted, so each allocates in T1 and steps its bimodal counter
+  step([&] {
+    result |= model.age_period(0);
+    result |= model.flush(restart_at(0, 0x1000));
+    result |= model.flush(restart_at(1, 0x5000));
+  });
+  step([] {});
+  step([&] { result |= model.grant(0, 0x1000); });
+  step([&] { result |= model.grant(0, 0x1020); });
+  step([] {});
+  step([&] { result |= model.alloc(0, 0); });
+  step([&] {
+    result |= model.alloc(0, 1);
+    result |= model.fetch(cond_fetch(0, 0x1000, 6));
+    result |= model.resolve(ResolveEvent{0, 0, 6, true});
+    result |= model.retire(0, 0, 8);
+  });
+  step([&] {
+    result |= model.fetch(cond_fetch(1, 0x1020, 2));
+    result |= model.resolve(ResolveEvent{0, 1, 2, true});
+    result |= model.retire(0, 1, 8);
+  });
+  step([] {});
+  step([&] {
+    result |= model.packet(true, false);
+    result |= age_rows(model, pointer, 0);
+  });
+  EXPECT(result == 0 && model.aging() && pointer == same_rows(1));
+
+  // First meeting in T1: the buffer holds priority, then the bit flips
+  start_cycle(model, cycle);
+  result |= model.packet(true, false);
+  result |= model.bim_write(0x20, 0x6, 0x3, false);
+  Model sweep_first = model;
+  std::array<unsigned, kTageTables> copy = pointer;
+  age_rows(sweep_first, copy, 0);
+  EXPECT(sweep_first.end_cycle() != 0 &&
+         contains(sweep_first.last_mismatch, "T1 port expected=buffer row 64 seen=aging row 1"));
+  result |= model.tage_write(1, 0x40, first_entry, low_half, kSourceBuffer);
+  result |= age_rows(model, pointer, 1);
+  result |= model.end_cycle();
+  cycle++;
+  EXPECT(result == 0 && model.sweep_first(0) && model.blocked_run() == 0);
+
+  // Second meeting: the sweep wins, and thread 1 is granted so that s1 reads row 0x40 next
+  start_cycle(model, cycle);
+  result |= model.bim_write(0x20, 0x60000, 0x30000, false);
+  result |= model.grant(1, 0x5000);
+  Model buffer_again = model;
+  copy = pointer;
+  buffer_again.tage_write(1, 0x40, second_entry, low_half << kTageEntryWidth, kSourceBuffer);
+  age_rows(buffer_again, copy, 1);
+  EXPECT(buffer_again.end_cycle() != 0 &&
+         contains(buffer_again.last_mismatch, "T1 port expected=aging row 1 seen=buffer row 64"));
+  result |= age_rows(model, pointer, 0);
+  result |= model.end_cycle();
+  cycle++;
+  EXPECT(result == 0 && !model.sweep_first(0) && pointer[0] == 2);
+
+  // A write that lost the port did not make that cycle blocked
+  EXPECT(model.blocked_run() == 0);
+
+  // Only the sweep can go while row 0x40 is read: it writes, the bit keeps its value, the cycle is blocked
+  start_cycle(model, cycle);
+  Model held = model;
+  copy = pointer;
+  age_rows(held, copy, 1);
+  EXPECT(held.end_cycle() != 0 && contains(held.last_mismatch, "T1 port expected=aging row 2 seen=none"));
+  result |= age_rows(model, pointer, 0);
+  result |= model.end_cycle();
+  cycle++;
+  EXPECT(result == 0 && !model.sweep_first(0) && model.blocked_run() == 1);
+
+  // Third meeting: the buffer holds priority again
+  start_cycle(model, cycle);
+  Model swapped = model;
+  copy = pointer;
+  age_rows(swapped, copy, 0);
+  EXPECT(swapped.end_cycle() != 0 && contains(swapped.last_mismatch, "T1 port expected=buffer row 64"));
+  result |= model.tage_write(1, 0x40, second_entry, low_half << kTageEntryWidth, kSourceBuffer);
+  result |= age_rows(model, pointer, 1);
+  result |= model.end_cycle();
+  cycle++;
+  EXPECT(result == 0 && model.sweep_first(0) && model.blocked_run() == 0);
+  EXPECT(pointer[0] == 3 && pointer[1] == 5);
+
+  // A sweep row read in s1 makes the cycle blocked. Thread 1 restarts at 0x4380 and
+  // reads row 14, where T2 to T7 stand when the read comes.
+  step([&] {
+    result |= model.alloc(1, 0);
+    result |= age_rows(model, pointer, 0);
+  });
+  while (pointer[1] < 11) step([&] { result |= age_rows(model, pointer, 0); });
+  step([&] {
+    result |= model.flush(restart_at(1, 0x4380));
+    result |= age_rows(model, pointer, 0);
+  });
+  step([&] { result |= age_rows(model, pointer, 0); });
+  step([&] {
+    result |= model.grant(1, 0x4380);
+    result |= age_rows(model, pointer, 0);
+  });
+  EXPECT(result == 0 && pointer[1] == 14 && pointer[0] == 12);
+  start_cycle(model, cycle);
+  Model pushed = model;
+  copy = pointer;
+  EXPECT(pushed.tage_write(2, 14, 0, column, kSourceAging) != 0 &&
+         contains(pushed.last_mismatch, "row read in s1"));
+  result |= age_rows(model, pointer, 0);
+  result |= model.end_cycle();
+  cycle++;
+  EXPECT(result == 0 && pointer[0] == 13 && pointer[1] == 14 && model.blocked_run() == 1);
+  step([&] { result |= age_rows(model, pointer, 0); });
+  EXPECT(result == 0 && pointer[1] == 15 && model.blocked_run() == 0);
 }
 
 void test_model_write_wait() {
@@ -1704,6 +1857,7 @@ int main(int argc, char **argv) {
       {"model_override", test_model_override},
       {"model_override_repair", test_model_override_repair},
       {"model_aging", test_model_aging},
+      {"model_port_priority", test_model_port_priority},
       {"model_write_wait", test_model_write_wait},
       {"dpi", test_dpi},
       {"baseline", [&directory] { test_baseline(directory); }},
