@@ -53,7 +53,6 @@ module tb_hc_upd;
   );
   import "DPI-C" function int upd_ref_mismatches();
   import "DPI-C" function void upd_ref_debug(input int on);
-  import "DPI-C" function void upd_ref_port_wait_blocks(input int on);
   import "DPI-C" function longint upd_ref_event(input int index);
   import "DPI-C" function int upd_ref_events();
   import "DPI-C" function string upd_ref_event_name(input int index);
@@ -110,10 +109,11 @@ module tb_hc_upd;
   localparam int EvAgingWrite = 13;
   localparam int EvAgingReadWait = 14;
   localparam int EvAgingPortWait = 15;
-  localparam int EvRecordAged = 16;
-  localparam int EvAgingMeet = 17;
-  localparam int EvTriggerRunning = 18;
-  localparam int EvRecordSameCycle = 19;
+  localparam int EvBufferPortWait = 16;
+  localparam int EvRecordAged = 17;
+  localparam int EvAgingMeet = 18;
+  localparam int EvTriggerRunning = 19;
+  localparam int EvRecordSameCycle = 20;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -338,6 +338,7 @@ module tb_hc_upd;
   int age_rows[7];
   int age_extra[7];
   int age_waits[7];
+  int age_read_waits[7];
 
   function automatic void check_ports();
     // Writes never meet a read of their row
@@ -408,15 +409,19 @@ module tb_hc_upd;
                  ));
           age_rows[t]++;
           age_waits[t] = 0;
+          age_read_waits[t] = 0;
         end else if (age_rows[t] < HC_TAGE_ROWS) begin
           if (!buffer_write && !read_here)
             fail($sformatf("T%0d aging write held with a free port", t + 1));
           age_extra[t]++;
+          age_waits[t]++;
+          if (age_waits[t] > 12)
+            fail($sformatf("T%0d aging row %0d waited %0d cycles", t + 1, age_rows[t], age_waits[t]));
           if (read_here) begin
-            age_waits[t]++;
-            if (age_waits[t] > 5)
-              fail($sformatf("T%0d aging write waited %0d cycles for reads", t + 1, age_waits[t]));
-          end else age_waits[t] = 0;
+            age_read_waits[t]++;
+            if (age_read_waits[t] > 6)
+              fail($sformatf("T%0d aging write waited %0d cycles for reads", t + 1, age_read_waits[t]));
+          end else age_read_waits[t] = 0;
         end
       end
     end else if (age_cycles != 0) begin
@@ -428,6 +433,8 @@ module tb_hc_upd;
       end
       expect_true(age_cycles <= bound, $sformatf(
                   "aging sweep took %0d cycles, bound %0d", age_cycles, bound));
+      expect_true(age_cycles <= 12288, $sformatf(
+                  "aging sweep took %0d cycles, more than 12,288", age_cycles));
       age_cycles = 0;
       aging_sweeps++;
       age_column_low = !age_column_low;
@@ -437,6 +444,7 @@ module tb_hc_upd;
         age_rows[t]  = 0;
         age_extra[t] = 0;
         age_waits[t] = 0;
+        age_read_waits[t] = 0;
       end
     end
   endfunction
@@ -455,6 +463,7 @@ module tb_hc_upd;
       age_rows[t]  = 0;
       age_extra[t] = 0;
       age_waits[t] = 0;
+      age_read_waits[t] = 0;
     end
   endfunction
 
@@ -1422,6 +1431,7 @@ module tb_hc_upd;
     expect_true(event_count(EvTriggerRunning) > 0, "no trigger met a running sweep");
     expect_true(event_count(EvAgingReadWait) > 0, "no aging write waited for a read");
     expect_true(event_count(EvAgingPortWait) > 0, "no aging write waited for the buffer");
+    expect_true(event_count(EvBufferPortWait) > 0, "no buffered write waited for the sweep");
     expect_true(event_count(EvAgingMeet) > 0, "no allocation met the aging pointer");
     expect_true(event_count(EvRecordAged) > 0, "no record was aged");
     ctrl_age_en = 0;
@@ -1608,6 +1618,7 @@ module tb_hc_upd;
       EvAgingEnd,
       EvAgingReadWait,
       EvAgingPortWait,
+      EvBufferPortWait,
       EvAgingMeet,
       EvRecordSameCycle
   };
@@ -1625,7 +1636,6 @@ module tb_hc_upd;
     upd_gen_seed(int'(seed));
     debug = $test$plusargs("debug");
     upd_ref_debug(debug);
-    upd_ref_port_wait_blocks(!$test$plusargs("port_wait_blocks=0"));
 
     ctrl_age_en = 1;
     age_period  = HC_AGE_PERIOD_RESET;

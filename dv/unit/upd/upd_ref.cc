@@ -15,8 +15,9 @@ namespace {
 using hc::u128;
 
 constexpr unsigned kSnapWidth = 476;
-constexpr unsigned kBufferWaitLimit = 6;
-constexpr unsigned kAgingWaitLimit = 5;
+constexpr unsigned kReadWaitLimit = 6;
+constexpr unsigned kPortWaitLimit = 12;
+constexpr unsigned kSweepLimit = 12288;
 constexpr unsigned kNoRecord = 4;
 
 // Vector access
@@ -237,6 +238,7 @@ enum Event : unsigned {
   kAgingWrite,
   kAgingReadWait,
   kAgingPortWait,
+  kBufferPortWait,
   kRecordAged,
   kAgingMeet,
   kTriggerWhileRunning,
@@ -248,16 +250,11 @@ const char *const kEventName[kEvents] = {
     "enqueue",         "drop",          "BTB write",         "bimodal write",   "tagged write",
     "tagged allocation", "use-alternate change", "LFSR step", "tagged base from a record",
     "blocked cycle",   "grant_stall",   "aging start",       "aging end",       "aging write",
-    "aging read wait", "aging port wait", "record aged",     "aging meets allocation",
+    "aging read wait", "aging port wait", "buffer port wait", "record aged",     "aging meets allocation",
     "aging trigger while running", "record pushed as its row ages"};
 
 // Cycle model of hc_upd
 bool debug = false;
-
-// An aging write that finds its port taken by the buffer and its row read
-// counts as blocked (specification, Write buffer (tagged tables)).
-// +port_wait_blocks=0 drops that rule to show what it changes.
-bool port_wait_blocks = true;
 
 class Unit {
  public:
@@ -292,6 +289,7 @@ class Unit {
     unsigned btb_wait = 0;
     unsigned bim_wait = 0;
     std::array<unsigned, hc::kTageTables> tage_wait{};
+    std::array<bool, hc::kTageTables> tage_met_sweep{};
 
     bool finished() const {
       if (packet.btb.valid && !btb_done) return false;
@@ -309,6 +307,7 @@ class Unit {
   std::array<unsigned, hc::kTageTables> aging_pointer{};
   std::array<unsigned, hc::kTageTables> aging_wait{};
   std::array<unsigned, hc::kTageTables> aging_extra{};
+  std::array<bool, hc::kTageTables> sweep_first{};
   unsigned aging_column = 7;
 
  private:
@@ -438,23 +437,33 @@ int Unit::step(const Retire &retire, bool age_enable, unsigned age_period, const
     }
   }
 
-  // Oldest packet writes unless its row is read this cycle
+  // Rows the sweep could write this cycle
+  e.age_busy = aging && aging_start <= now;
+  unsigned sweep_can = 0;
+  for (unsigned t = 0; e.age_busy && t < hc::kTageTables; t++) {
+    unsigned pointer = aging_pointer[t];
+    if (pointer < hc::kTageRows && !(reads.tage_en && reads.tage_row[t] == pointer)) sweep_can |= 1u << t;
+  }
+
+  // Oldest packet writes unless its row is read this cycle. In a tagged table that
+  // the sweep could also write, the priority bit picks one of them and flips.
   bool blocked = false;
   unsigned buffer_tables = 0;
   if (!buffer.empty() && buffer.front().enqueue_cycle < now) {
     Buffered &oldest = buffer.front();
     const hc::Packet &packet = oldest.packet;
-    auto wait = [&](unsigned &counter, const char *what) {
-      blocked = true;
+    auto wait = [&](unsigned &counter, unsigned limit, const char *what) {
       counter++;
       if (counter > max_buffer_wait) max_buffer_wait = counter;
-      if (counter == kBufferWaitLimit + 1) {
-        errors += mismatch(std::string(what) + " wait", "at most six cycles", "seven");
+      if (counter == limit + 1) {
+        errors += mismatch(std::string(what) + " wait", "at most " + std::to_string(limit) + " cycles",
+                           std::to_string(counter));
       }
     };
     if (packet.btb.valid && !oldest.btb_done) {
       if (reads.btb_en && reads.btb_row == packet.btb.set) {
-        wait(oldest.btb_wait, "BTB write");
+        blocked = true;
+        wait(oldest.btb_wait, kReadWaitLimit, "BTB write");
       } else {
         e.btb_en = 1u << packet.btb.way;
         e.btb_row = packet.btb.set;
@@ -467,7 +476,8 @@ int Unit::step(const Retire &retire, bool age_enable, unsigned age_period, const
     }
     if (packet.bim.valid && !oldest.bim_done) {
       if (reads.bim_en && reads.bim_row == packet.bim.row()) {
-        wait(oldest.bim_wait, "bimodal write");
+        blocked = true;
+        wait(oldest.bim_wait, kReadWaitLimit, "bimodal write");
       } else {
         e.bim_en = true;
         e.bim_row = packet.bim.row();
@@ -480,8 +490,18 @@ int Unit::step(const Retire &retire, bool age_enable, unsigned age_period, const
     for (unsigned t = 0; t < hc::kTageTables; t++) {
       const hc::TageWrite &write = packet.tage[t];
       if (!write.valid || oldest.tage_done[t]) continue;
-      if (reads.tage_en && reads.tage_row[t] == write.row()) {
-        wait(oldest.tage_wait[t], "tagged write");
+      if (e.age_busy) oldest.tage_met_sweep[t] = true;
+      unsigned limit = oldest.tage_met_sweep[t] ? kPortWaitLimit : kReadWaitLimit;
+      bool read = reads.tage_en && reads.tage_row[t] == write.row();
+      bool meeting = !read && (sweep_can >> t & 1);
+      bool lost = meeting && sweep_first[t];
+      if (meeting) sweep_first[t] = !sweep_first[t];
+      if (read) {
+        blocked = true;
+        wait(oldest.tage_wait[t], limit, "tagged write");
+      } else if (lost) {
+        events[kBufferPortWait]++;
+        wait(oldest.tage_wait[t], limit, "tagged write");
       } else {
         e.tage_en |= 1u << t;
         e.tage_row[t] = write.row();
@@ -500,30 +520,27 @@ int Unit::step(const Retire &retire, bool age_enable, unsigned age_period, const
     }
   }
 
-  // Aging sweep: each table that the buffer leaves free writes its pointer row
+  // Aging sweep: each table whose port the buffer did not win writes its pointer row
   std::vector<std::pair<unsigned, unsigned>> aged;
-  e.age_busy = aging && aging_start <= now;
   if (e.age_busy) {
     bool finished = true;
     uint64_t column = (uint64_t(1) << aging_column) | (uint64_t(1) << (aging_column + 22));
     for (unsigned t = 0; t < hc::kTageTables; t++) {
       unsigned &pointer = aging_pointer[t];
       if (pointer >= hc::kTageRows) continue;
-      if (buffer_tables >> t & 1) {
+      if (!(sweep_can >> t & 1) || (buffer_tables >> t & 1)) {
+        if (sweep_can >> t & 1) {
+          events[kAgingPortWait]++;
+        } else {
+          blocked = true;
+          events[kAgingReadWait]++;
+        }
         aging_extra[t]++;
-        events[kAgingPortWait]++;
-        if (port_wait_blocks && reads.tage_en && reads.tage_row[t] == pointer) blocked = true;
-        aging_wait[t] = 0;
-      } else if (reads.tage_en && reads.tage_row[t] == pointer) {
-        blocked = true;
-        aging_extra[t]++;
-        events[kAgingReadWait]++;
         aging_wait[t]++;
         if (aging_wait[t] > max_aging_wait) max_aging_wait = aging_wait[t];
-        if (aging_wait[t] == kAgingWaitLimit + 1) {
-          errors += mismatch("T" + std::to_string(t + 1) + " aging wait",
-                             "written within two cycles of the fourth blocked cycle",
-                             "six waits");
+        if (aging_wait[t] == kPortWaitLimit + 1) {
+          errors += mismatch("T" + std::to_string(t + 1) + " aging row " + std::to_string(pointer) + " wait",
+                             "at most twelve cycles", "thirteen");
         }
       } else {
         e.tage_en |= 1u << t;
@@ -540,6 +557,10 @@ int Unit::step(const Retire &retire, bool age_enable, unsigned age_period, const
         if (pointer == hc::kTageRows && length > int64_t(hc::kTageRows + aging_extra[t])) {
           errors += mismatch("T" + std::to_string(t + 1) + " aging sweep length",
                              std::to_string(hc::kTageRows + aging_extra[t]), std::to_string(length));
+        }
+        if (pointer == hc::kTageRows && length > int64_t(kSweepLimit)) {
+          errors += mismatch("aging sweep length", "at most " + std::to_string(kSweepLimit) + " cycles",
+                             std::to_string(length));
         }
       }
       if (pointer < hc::kTageRows) finished = false;
@@ -964,8 +985,6 @@ int upd_ref_step(int train_valid, int train_tid, int train_count, const svBitVec
 int upd_ref_mismatches() { return mismatch_total; }
 
 void upd_ref_debug(int on) { debug = on != 0; }
-
-void upd_ref_port_wait_blocks(int on) { port_wait_blocks = on != 0; }
 
 long long upd_ref_event(int index) {
   if (index < 0 || index >= int(kEvents)) return -1;
