@@ -1401,11 +1401,11 @@ module tb_hc_upd;
     run_cycles(4);
     expect_true(age_busy, "aging sweep did not start");
 
-    // T3 rows two ahead of the T3 pointer when the packet is computed
+    // T3 rows one ahead of the T3 pointer when the packet is computed
     tage_hold = 1;
     tage_hold_rows = {7{10'(age_rows[0] + 12)}};
     for (int k = 0; k < 24; k++) begin
-      bit [10:0] base = 11'(2 * (age_rows[2] + 3)) - 11'd32;
+      bit [10:0] base = 11'(2 * (age_rows[2] + 2)) - 11'd32;
       t = make_train(1, tage_snap(1, entries, 3'd2, 3'd1, 1'b1, 1'b0, 1'b0, 1'b1, base));
       t.resolved = 2'b01;
       t.taken = 2'b00;
