@@ -118,6 +118,7 @@ tests+=(
   "override_cost|41|+prog0=$traces/period4 $fast +records=3000 +measure_override +need_overrides=200"
   "write_wait|42|+prog0=$cases/alternate $fast +measure_wait +need_grant_stalls=1"
   "write_wait_aging|43|+prog0=$cases/alternate $fast +age_period=4 +measure_wait +need_grant_stalls=1 +need_sweeps=2"
+  "sweep_wait|36|+prog0=$cases/period250 $fast +records=20000 +age_period=0 +measure_wait +measure_sweep_wait +need_sweeps=15 +need_rows_met=1"
   "age_meet|44|$four_a +records=3000 +age_period=4 +need_sweeps=2 +need_age_meets=3"
   "cross_thread_row|45|+prog0=$cases/twin0 +prog1=$cases/twin1 $fast +need_cross_allocs=5"
   "oldest_flush|46|$four_a $fast +records=2000 +need_oldest_buffered=20"
@@ -198,6 +199,7 @@ run_test() {
   status=$?
   if [ $status -eq 0 ] && grep -q "^PASS " "$log"; then
     extra=$(grep -m 1 -E "^target[123] |^returns [^ ]+ executed=|fraction|^override2 |^write wait: longest" "$log")
+    [[ $args == *measure_sweep_wait* ]] && extra=$(grep -m 1 "^sweep wait: longest" "$log")
     printf "PASS %-22s seed %-3s %s\n" "$name" "$seed" "$extra" >"$logs/$name.result"
   else
     reason=$(grep -m 1 -E "^FAIL |%Error|Assertion" "$log")

@@ -235,7 +235,6 @@ module hc_chk_wait (
     input logic [6:0] head_tage_pending,
     input logic       btb_go,
     input logic       bim_go,
-    input logic [6:0] tage_go,
 
     input logic grant_stall,
     input logic grant_valid
@@ -249,23 +248,29 @@ module hc_chk_wait (
     else $error("%m: table %0d written at row %0d while s1 reads it", t + 1, tage_wr_row[10*t+:10]);
   end
 
-  // Cycles each write of the oldest packet has waited so far
+  // Cycles each write of the oldest packet has waited so far. A tagged write that waited
+  // in a cycle of a running sweep may also lose one meeting, so its bound is twelve.
   logic [3:0] btb_waited;
   logic [3:0] bim_waited;
   logic [6:0][3:0] tage_waited;
+  logic [6:0] tage_met_sweep;
   wire head_valid = issue_enable && wbuf_count != 3'd0;
+  wire [6:0] buffer_write = tage_wr_en & ~tage_wr_age;
+  wire [6:0] tage_waiting = {7{head_valid}} & head_tage_pending & ~buffer_write;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      btb_waited  <= '0;
-      bim_waited  <= '0;
+      btb_waited <= '0;
+      bim_waited <= '0;
       tage_waited <= '0;
+      tage_met_sweep <= '0;
     end else begin
       btb_waited <= head_valid && head_btb_pending && !btb_go ? btb_waited + 4'd1 : 4'd0;
       bim_waited <= head_valid && head_bim_pending && !bim_go ? bim_waited + 4'd1 : 4'd0;
       for (int t = 0; t < 7; t++) begin
-        tage_waited[t] <= head_valid && head_tage_pending[t] && !tage_go[t] ? tage_waited[t] + 4'd1
-                                                                             : 4'd0;
+        tage_waited[t] <= tage_waiting[t] && tage_waited[t] != 4'd15 ? tage_waited[t] + 4'd1 :
+                          tage_waiting[t] ? tage_waited[t] : 4'd0;
+        tage_met_sweep[t] <= tage_waiting[t] && (tage_met_sweep[t] || age_busy);
       end
     end
   end
@@ -280,9 +285,21 @@ module hc_chk_wait (
 
   for (genvar t = 0; t < 7; t++) begin : g_wait
     oldest_tage_wait_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) tage_waited[t] <= 4'd6)
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tage_waited[t] <= (tage_met_sweep[t] ? 4'd12 : 4'd6))
     else
-      $error("%m: table %0d write of the oldest packet waited %0d cycles", t + 1, tage_waited[t]);
+      $error(
+          "%m: table %0d write of the oldest packet waited %0d cycles%0s",
+          t + 1,
+          tage_waited[t],
+          tage_met_sweep[t] ? "" : " with no sweep running"
+      );
+
+    // With no s1 read the buffer can go, so it writes unless the sweep took the port
+    oldest_tage_goes_without_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid && head_tage_pending[t] && !tage_rd_en_s1 && !tage_wr_age[t] |-> buffer_write[t])
+    else $error("%m: table %0d write of the oldest packet held back with no s1 read", t + 1);
   end
 
   // Empty grant cycle
@@ -291,27 +308,43 @@ module hc_chk_wait (
   else $error("%m: a thread was granted in a grant_stall cycle");
 
   // Aging sweep
-  // We follow each table's row pointer from the sweep writes themselves. A
-  // sweep write must go in every cycle in which the buffer leaves the port
-  // free and s1 reads another row, and a wait for a read must end within
-  // two cycles of its fourth blocked cycle, five cycles in all.
+  // We follow each table's row pointer from the sweep writes themselves. A sweep write
+  // must go in every cycle in which the buffer leaves the port free and s1 reads another
+  // row. Each row waits at most twelve cycles in all and six in a row for reads, and the
+  // sweep runs for at most 12,288 cycles.
   logic             column_low;
   logic [6:0][10:0] age_rows;
-  logic [6:0][ 2:0] age_read_waits;
+  logic [6:0][ 3:0] age_read_waits;
+  logic [6:0][ 3:0] age_row_waits;
+  logic [13:0]      age_cycles;
+
+  // Bits set by meetings that the buffer won and cleared by any sweep write while the
+  // buffer has a write pending in the table. A set bit is a subset of the design's
+  // priority bit, so the check below cannot fire on a correct design.
+  logic [6:0]       buffer_won;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       column_low <= 1'b0;
       age_rows <= '0;
       age_read_waits <= '0;
+      age_row_waits <= '0;
+      age_cycles <= '0;
+      buffer_won <= '0;
     end else begin
       if ($fell(age_busy)) column_low <= !column_low;
+      age_cycles <= !age_busy ? 14'd0 : age_cycles != '1 ? age_cycles + 14'd1 : age_cycles;
       for (int t = 0; t < 7; t++) begin
+        automatic logic pending = age_busy && age_rows[t] != 11'd1024;
+        automatic logic read_here = tage_rd_en_s1 && tage_rd_row_s1[10*t+:10] == age_rows[t][9:0];
         if (!age_busy) age_rows[t] <= '0;
         else if (tage_wr_age[t]) age_rows[t] <= age_rows[t] + 11'd1;
-        age_read_waits[t] <= age_busy && age_rows[t] != 11'd1024 && tage_rd_en_s1 &&
-                             tage_rd_row_s1[10*t+:10] == age_rows[t][9:0] ?
-                             age_read_waits[t] + 3'd1 : 3'd0;
+        age_read_waits[t] <= pending && read_here && age_read_waits[t] != 4'd15 ?
+                             age_read_waits[t] + 4'd1 : pending && read_here ? age_read_waits[t] : 4'd0;
+        age_row_waits[t] <= pending && !tage_wr_age[t] && age_row_waits[t] != 4'd15 ?
+                            age_row_waits[t] + 4'd1 : pending && !tage_wr_age[t] ? age_row_waits[t] : 4'd0;
+        if (buffer_write[t] && pending && !read_here) buffer_won[t] <= 1'b1;
+        else if (tage_wr_age[t] && head_valid && head_tage_pending[t]) buffer_won[t] <= 1'b0;
       end
     end
   end
@@ -320,7 +353,6 @@ module hc_chk_wait (
 
   for (genvar t = 0; t < 7; t++) begin : g_age
     wire pending = age_busy && age_rows[t] != 11'd1024;
-    wire buffer_write = tage_wr_en[t] && !tage_wr_age[t];
     wire read_here = tage_rd_en_s1 && tage_rd_row_s1[10*t+:10] == age_rows[t][9:0];
 
     age_write_in_order :
@@ -332,13 +364,26 @@ module hc_chk_wait (
 
     age_write_when_free :
     assert property (@(posedge clk) disable iff (!rst_n)
-      pending && !buffer_write && !read_here |-> tage_wr_age[t])
+      pending && !buffer_write[t] && !read_here |-> tage_wr_age[t])
     else $error("%m: table %0d aging write held back with a free port", t + 1);
 
+    age_meeting_alternates :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      buffer_write[t] && pending && !read_here |-> !buffer_won[t])
+    else $error("%m: table %0d buffer won two meetings with the sweep in a row", t + 1);
+
     age_read_wait_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) age_read_waits[t] <= 3'd5)
-    else $error("%m: table %0d aging write waited %0d cycles for reads", t + 1, age_read_waits[t]);
+    assert property (@(posedge clk) disable iff (!rst_n) age_read_waits[t] <= 4'd6)
+    else $error("%m: table %0d aging row waited %0d cycles for reads", t + 1, age_read_waits[t]);
+
+    age_row_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) age_row_waits[t] <= 4'd12)
+    else $error("%m: table %0d aging row %0d waited %0d cycles", t + 1, age_rows[t], age_row_waits[t]);
   end
+
+  age_sweep_length :
+  assert property (@(posedge clk) disable iff (!rst_n) age_busy |-> age_cycles < 14'd12288)
+  else $error("%m: aging sweep still running after 12,288 cycles");
 
   age_sweep_complete :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(
@@ -349,6 +394,35 @@ module hc_chk_wait (
   age_sweep_ends :
   assert property (@(posedge clk) disable iff (!rst_n) age_busy |-> age_rows != {7{11'd1024}})
   else $error("%m: aging sweep still busy after every table was done");
+
+  // Longest waits and meetings, for the testbench report
+  logic [6:0] row_read;
+  logic [6:0] row_met_buffer;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_read <= '0;
+      row_met_buffer <= '0;
+    end else begin
+      for (int t = 0; t < 7; t++) begin
+        automatic logic pending = age_busy && age_rows[t] != 11'd1024;
+        automatic logic read_here = tage_rd_en_s1 && tage_rd_row_s1[10*t+:10] == age_rows[t][9:0];
+        automatic logic seen_read = row_read[t] || pending && read_here;
+        automatic logic seen_buffer = row_met_buffer[t] || pending && buffer_write[t];
+        if (tage_waited[t] > hc_chk_pkg::longest_buffer_wait)
+          hc_chk_pkg::longest_buffer_wait = tage_waited[t];
+        if (age_row_waits[t] > hc_chk_pkg::longest_row_wait)
+          hc_chk_pkg::longest_row_wait = age_row_waits[t];
+        if (buffer_write[t] && pending && !read_here) hc_chk_pkg::buffer_meetings++;
+        if (tage_wr_age[t] && head_valid && head_tage_pending[t]) hc_chk_pkg::sweep_writes_over_buffer++;
+        if (tage_wr_age[t] && seen_read && seen_buffer) hc_chk_pkg::rows_met_read_and_buffer++;
+        row_read[t] <= tage_wr_age[t] || !pending ? 1'b0 : seen_read;
+        row_met_buffer[t] <= tage_wr_age[t] || !pending ? 1'b0 : seen_buffer;
+      end
+      if (age_busy && longint'(age_cycles) + 1 > hc_chk_pkg::longest_sweep)
+        hc_chk_pkg::longest_sweep = longint'(age_cycles) + 1;
+    end
+  end
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */
@@ -371,7 +445,6 @@ bind hc_bpu_top hc_chk_wait u_chk_wait (
     .head_tage_pending(u_upd.u_wbuf.head_tage_pending),
     .btb_go           (u_upd.u_wbuf.btb_go),
     .bim_go           (u_upd.u_wbuf.bim_go),
-    .tage_go          (u_upd.u_wbuf.tage_go),
     .grant_stall      (u_upd.grant_stall),
     .grant_valid      (mon_grant_valid)
 );

@@ -1387,6 +1387,21 @@ module tb_top;
       fail($sformatf("a write waited %0d cycles for reads, bound 6", blocked_run_max + 1));
     $display("aging sweeps %0d, longest %0d cycles, least slack to the bound %0d", sweeps_done,
              sweep_longest, sweep_slack_min);
+    $display("sweep wait: longest tagged write of the oldest packet %0d cycles, longest sweep row %0d cycles, longest sweep %0d cycles",
+             hc_chk_pkg::longest_buffer_wait, hc_chk_pkg::longest_row_wait, hc_chk_pkg::longest_sweep);
+    $display("sweep wait: meetings won by the buffer %0d, sweep writes with a buffered write pending %0d",
+             hc_chk_pkg::buffer_meetings, hc_chk_pkg::sweep_writes_over_buffer);
+    require("need_rows_met", hc_chk_pkg::rows_met_read_and_buffer,
+            "sweep rows that waited for a read and for a buffered write of their table");
+    if ($test$plusargs("measure_sweep_wait")) begin
+      if (hc_chk_pkg::longest_buffer_wait > 12)
+        fail($sformatf("a tagged write of the oldest packet waited %0d cycles, bound 12",
+                       hc_chk_pkg::longest_buffer_wait));
+      if (hc_chk_pkg::longest_row_wait > 12)
+        fail($sformatf("a sweep row waited %0d cycles, bound 12", hc_chk_pkg::longest_row_wait));
+      if (hc_chk_pkg::longest_sweep > 12288)
+        fail($sformatf("a sweep ran for %0d cycles, bound 12,288", hc_chk_pkg::longest_sweep));
+    end
     require("need_sweeps", sweeps_done, "completed aging sweeps");
     require("need_allocations", tage_allocations, "tagged allocations");
     require("need_age_meets", age_alloc_meets, "aging writes and allocations on one row within 16 cycles");
