@@ -217,11 +217,14 @@ Test names are those of ``dv/run_tests.sh``.
        the buffer wins the read-free cycle, so the sweep row waits for as
        long as such packets keep coming.
      - Medium
-     - None in this release. The specification says that the sweep
-       length has no fixed bound in this case. Buffered writes keep their
-       bound of six cycles.
-     - Not covered by a directed test. ``write_wait_aging`` measures the
-       sweep length under a hot loop (1,033 cycles at most).
+     - Each tagged table has a priority bit between the buffer and the
+       sweep, which flips whenever both can write, so neither side loses
+       two meetings in a row. A tagged write of the oldest packet and a
+       sweep row each wait at most twelve cycles, and a sweep ends within
+       12,288 cycles.
+     - ``sweep_wait`` (one thread in a one-window loop with back-to-back
+       sweeps), the bounds of ``hc_chk_wait`` in every test, and the model
+       and the hc_upd unit model, which check the winner of every meeting.
    * - S16
      - An empty grant cycle breaks the four-cycle starvation bound and
        delays the regrant of an override that acts in it.

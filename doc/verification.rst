@@ -322,6 +322,17 @@ include wrong-path and killed blocks.
        sweep must write rows 0 to 1,023 of every table in order and end
        within 1,024 cycles plus its buffer-write and blocked cycles
      - Aging bound (R9)
+   * - ``sweep_wait``
+     - ``period250`` alone with fast retire, 20,000 lines and ``AGE_PERIOD``
+       at 0, so that at least 15 sweeps run one after the other. The inner
+       loop sits in one window, so between its exits s1 reads the same rows
+       of the shorter tables in every cycle, and each sweep passes those
+       rows. ``DROPPED``, the longest wait of a tagged write of the oldest
+       packet, the longest wait of a sweep row and the longest sweep are
+       printed, and the test fails past 12, 12 and 12,288 cycles. At least
+       one sweep row must have waited both for a read and for a buffered
+       write of its table
+     - Aging sweep against a row read in every s1 (S15)
    * - ``age_meet``
      - Four threads with ``AGE_PERIOD`` at 4. At least three allocations
        and aging writes on one row within 16 cycles of each other
@@ -458,10 +469,15 @@ them.
        refold cycle
    * - ``hc_chk_wait``
      - ``hc_bpu_top``
-     - No tagged write meets an s1 read of its row, a write of the oldest
-       packet waits at most six cycles for reads, nothing is granted in an
-       empty grant cycle, and the aging sweep writes its rows in order,
-       whenever its port is free
+     - No tagged write meets an s1 read of its row. A BTB or bimodal write
+       of the oldest packet waits at most six cycles, and a tagged one at
+       most six, or twelve when a sweep ran in a cycle of its wait. With no
+       s1 read a pending tagged write goes unless the sweep takes its
+       port. Nothing is granted in an empty grant cycle. The aging sweep
+       writes its rows in order whenever its port is free, and the buffer
+       never wins two meetings in a row in one table. A sweep row waits at
+       most twelve cycles, and at most six in a row for reads, and a sweep
+       runs for at most 12,288 cycles
    * - ``hc_chk_ftq_order``
      - ``hc_ftq``
      - A reference queue of live entries, their threads and their age:

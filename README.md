@@ -50,7 +50,9 @@ Every part below runs at the top level against the reference model:
   updates, allocation on a mispredict with an LFSR choice, the last eight
   writes per table as a bypass, a four-packet write buffer that never
   writes a row read in the same cycle and whose waits are bounded by an
-  empty grant cycle, useful-bit aging and an initialization sweep.
+  empty grant cycle, useful-bit aging that shares each tagged table's
+  write port with the buffer through a priority bit, and an
+  initialization sweep.
 - APB4 register block with enables, status and 64-bit counters.
 - Four flush kinds: mispredict, replay, restart and not a branch.
 
@@ -100,6 +102,9 @@ All figures below come from `make test` with the tagged tables on.
 | Conditional MPKI over the whole suite against the immediate-update model | 13.86 against 14.78 (ratio 0.94) | at most 5% above (target 2) | `mpki_suite` |
 | Largest four-thread MPKI increase over one thread, judged traces | 1.7% (strsearch) | at most 20% (target 3) | `mpki_four_a` to `_c` |
 | Longest wait of a table write for reads | 5 cycles | the specification's bound, 6 | `write_wait`, every test |
+| Longest wait of a tagged write of the oldest packet while sweeps run | 11 cycles | the specification's bound, 12 | `sweep_wait` |
+| Longest wait of an aging sweep row | 11 cycles | the specification's bound, 12 | `sweep_wait` |
+| Longest aging sweep, 19 sweeps back to back | 1,041 cycles | the specification's bound, 12,288 | `sweep_wait` |
 | Training packets dropped, four threads at full rate | 0 | | `throughput` |
 
 Target 2 per trace. A trace is judged on its own when the reference run
@@ -236,3 +241,9 @@ a weakness that a test, review or probe found, with its reason.
     while a packet computed from the old record is still in the write
     buffer, so that packet's useful write can set the bit again. The
     specification allows it and the model follows it.
+12. Test `sweep_wait` reaches the case of design review S15 only once.
+    In its 19 sweeps one sweep row waited both for reads and for a
+    buffered write of its table. One thread in a one-window loop trains
+    its tagged entries only until their counters saturate, so buffered
+    writes to the table whose row it reads stay rare, and a run in which
+    every oldest packet writes that table is not reached.
