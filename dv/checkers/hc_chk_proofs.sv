@@ -342,7 +342,9 @@ module hc_chk_wbuf (
     input logic [  6:0] tage_wr_en,
     input logic [ 69:0] tage_wr_row,
     input logic [307:0] tage_wr_data,
-    input logic [307:0] tage_wr_mask
+    input logic [307:0] tage_wr_mask,
+    input logic [  6:0] age_request,
+    input logic [  6:0] age_grant
 );
 
   // Reference queue
@@ -405,6 +407,7 @@ module hc_chk_wbuf (
   wire btb_free = !(btb_rd_en_s0 && btb_rd_row_s0 == btb_row[head]);
   wire bim_free = !(bim_rd_en_s0 && bim_rd_row_s0 == bim_idx[head][12:4]);
   wire quiet = issue_enable && !btb_rd_en_s0 && !bim_rd_en_s0 && !tage_rd_en_s1 && !enq_valid;
+  wire quiet_alone = quiet && age_request == 7'd0;
 
   wbuf_count_limit :
   assert property (@(posedge clk) disable iff (!rst_n) count <= 3'd4 && count == held)
@@ -465,15 +468,21 @@ module hc_chk_wbuf (
 
       wbuf_tage_issue_when_free :
       assert property (@(posedge clk) disable iff (!rst_n)
-        held != 3'd0 && issue_enable && tage_pending[head][i] |-> row_read || tage_wr_en[i])
+        held != 3'd0 && issue_enable && tage_pending[head][i] |-> row_read || tage_wr_en[i] || age_grant[i])
       else $error("%m: T%0d write of the oldest packet held back without a row conflict", i + 1);
     end
   endgenerate
 
+  // A running sweep can win every other meeting, so the buffer takes twice as long
   wbuf_drains :
   assert property (@(posedge clk) disable iff (!rst_n)
-    quiet ##1 quiet ##1 quiet ##1 quiet |=> count == 3'd0)
-  else $error("%m: buffer not empty after four quiet cycles");
+    quiet_alone ##1 quiet_alone ##1 quiet_alone ##1 quiet_alone |=> count == 3'd0)
+  else $error("%m: buffer not empty after four quiet cycles without a sweep");
+
+  wbuf_drains_with_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    quiet [* 8] |=> count == 3'd0)
+  else $error("%m: buffer not empty after eight quiet cycles");
 
 endmodule
 
