@@ -714,12 +714,17 @@ checks them in real traffic.
        with its row, way or half, data and mask. No write meets an s0 read
        (BTB, bimodal) or an s1 read (tagged) of its row. Each accepted
        write goes out exactly once. Blocked cycles are counted as the
-       specification says, the empty grant request follows the fourth,
-       and a write of the oldest packet waits at most six cycles for
-       reads.
+       specification says, the empty grant request follows the fourth.
+       The tagged port goes to the buffer or the sweep exactly as a
+       reference priority bit says, the sweep writes only a requested row
+       that no s1 block reads, and the two never write one table in one
+       cycle. A BTB or bimodal write, and a tagged write that meets no
+       sweep request, waits at most six cycles, and a tagged write or a
+       sweep row at most twelve. Four quiet cycles drain the buffer
+       without a sweep, eight with one.
      - smtbmc bitwuzla
      - unbounded (induction, 2)
-     - 45 s
+     - 36 to 84 s
    * - ``ghr``
      - At a buffer of 32 bits and fold lengths 3, 5, 7, 11, 13, 17 and 20,
        every fold of every thread equals a fresh fold of its history
@@ -779,6 +784,9 @@ Job       Fault                                            Result
 ``wbuf``  Bimodal write ignores the s0 row                 Induction fails (no-conflict rule)
 ``wbuf``  Empty grant never requested                      Induction fails, bounded run breaks
                                                            the six-cycle bound at step 9
+``wbuf``  Priority bit never flips                         Induction fails
+``wbuf``  Sweep read waits not counted as blocked          Assertion fails at step 1
+``wbuf``  Sweep always yields to the buffer                Sweep row waits 13 cycles at step 14
 ``ghr``   Override restores from the s2 copy               Induction fails
 ``ghr``   Wrong exit position in the fold step             Induction fails
 ``ras``   s1 operation not suppressed by an override       Induction fails (top register)
@@ -800,7 +808,9 @@ checkpoint fields as free inputs, so they prove the units for any
 checkpoint and not only the one the FTQ stores.
 
 The ``wbuf`` harness enqueues the way ``hc_upd`` does, only packets with
-a write and only when the buffer holds fewer than four. It assumes that
+a write and only when the buffer holds fewer than four. The aging sweep
+is a free request and row per table, so the bounds hold for any sweep
+order. It assumes that
 the arbiter grants nothing in an empty grant cycle (no s0 read in it and
 no s1 read in the cycle after), which the ``arb`` job proves.
 
