@@ -439,11 +439,22 @@ Mispredict record, slot at ``o`` exists in the window way's view
    ``CTRL.RAS_EN`` clear.
 
 Mispredict record, taken, no slot at ``o``, window way exists, storable
-   The first invalid slot of the view (slot 0, then slot 1) is written;
-   if both are valid, the slot with the larger offset is replaced, and
-   slot 1 on equal offsets. The
-   whole slot is written (valid, offset, type, compressed flag, delta,
-   target; mask: that slot's 31 bits).
+   The first invalid slot of the view (slot 0, then slot 1) is written.
+   If both are valid and exactly one of them is a *window loop*, the
+   other slot is replaced. Otherwise the slot with the larger offset is
+   replaced, and slot 1 on equal offsets. The whole slot is written
+   (valid, offset, type, compressed flag, delta, target; mask: that
+   slot's 31 bits).
+
+   A window loop is a conditional slot whose target, rebuilt as in s1
+   with the block's start PC, lies in the block's window at or before
+   the slot's own offset (delta 00, target bits 19:4 equal to
+   ``start_pc[20:5]``, target bits 3:0 at most the slot offset). Its next
+   iteration starts in the same window right after the flush, before a
+   retired insertion can reach the table, so replacing it costs a
+   mispredict on every iteration until it is inserted again. For
+   example, with slots at 0x10162 (a forward branch) and 0x10172 (back to
+   0x10164), a taken miss at 0x1016c replaces the slot of 0x10162.
 
 Mispredict record, taken, no window way, storable
    A new entry is allocated in the lowest way whose view is invalid, or
