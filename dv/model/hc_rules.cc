@@ -34,6 +34,14 @@ unsigned window_slots(u128 entry, unsigned start, std::array<unsigned, 2> &phys)
   return count;
 }
 
+// A conditional slot that branches back into its own window at or before itself. Its next
+// iteration is predicted before a retired re-insertion reaches the BTB, so it is kept.
+bool window_loop(uint64_t start_pc, const Slot &slot) {
+  if (!slot.valid || slot.type != kCond) return false;
+  uint64_t target = rebuild_target(start_pc, slot);
+  return (target >> 5) == (start_pc >> 5) && pc_offset(target) <= slot.offset;
+}
+
 // Cuts the block at the first taken window slot
 void shape_block(Block &block, const std::array<bool, 2> &taken) {
   block.slots = 0;
@@ -575,10 +583,14 @@ Packet train(const Block &block, const Outcome &outcome, const RecentRows &recen
     if (window_way >= 0) {
       Slot first = get_slot(view[window_way], 0);
       Slot second = get_slot(view[window_way], 1);
+      bool first_loop = window_loop(block.start_pc, first);
+      bool second_loop = window_loop(block.start_pc, second);
       if (!first.valid) {
         new_slot = 0;
       } else if (!second.valid) {
         new_slot = 1;
+      } else if (first_loop != second_loop) {
+        new_slot = first_loop ? 1 : 0;
       } else {
         new_slot = first.offset > second.offset ? 0 : 1;
       }

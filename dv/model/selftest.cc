@@ -438,6 +438,42 @@ void test_train_window_way() {
   EXPECT(packet.btb.mask == field_mask(0, 31));
   EXPECT(get_field(packet.btb.data, 0, 31) == 0x50800880);
 
+  // A window loop keeps its slot and the forward branch at offset 1 is replaced
+  Slot forward = make_slot(1, kCond, 0x1014);
+  u128 loop_entry = put_slot(put_slot(make_entry(0, 0), 0, forward), 1, make_slot(9, kCond, 0x1004));
+  tables.btb[2][0x80] = loop_entry;
+  block = predict(tables, 0, 0x1004, true);
+  packet = train(block, mispredict(6, kCond, true, 0x1100), recent, lfsr);
+  EXPECT(packet.btb.valid && packet.btb.way == 2 && packet.btb.mask == field_mask(0, 31));
+  EXPECT(get_slot(packet.btb.data, 0).offset == 6 && get_slot(packet.btb.data, 0).type == kCond);
+  EXPECT(packet.bim.valid && (packet.bim.entry & 3) == 2 && packet.bim.mask == 3);
+
+  // Two window loops: the larger offset goes
+  tables.btb[2][0x80] = put_slot(loop_entry, 0, make_slot(5, kCond, 0x1002));
+  block = predict(tables, 0, 0x1004, true);
+  packet = train(block, mispredict(6, kCond, true, 0x1100), recent, lfsr);
+  EXPECT(packet.btb.mask == field_mask(31, 31) && get_slot(packet.btb.data, 1).offset == 6);
+
+  // Not window loops: a backward jump, a branch into the previous window, one onto a later offset
+  tables.btb[2][0x80] = put_slot(loop_entry, 1, make_slot(9, kJump, 0x1004));
+  block = predict(tables, 0, 0x1004, true);
+  packet = train(block, mispredict(6, kCond, true, 0x1100), recent, lfsr);
+  EXPECT(packet.btb.mask == field_mask(31, 31));
+  tables.btb[2][0x80] = put_slot(loop_entry, 1, make_slot(9, kCond, 0xFF0));
+  block = predict(tables, 0, 0x1004, true);
+  packet = train(block, mispredict(6, kCond, true, 0x1100), recent, lfsr);
+  EXPECT(packet.btb.mask == field_mask(31, 31));
+  tables.btb[2][0x80] = put_slot(loop_entry, 1, make_slot(9, kCond, 0x1014));
+  block = predict(tables, 0, 0x1004, true);
+  packet = train(block, mispredict(6, kCond, true, 0x1100), recent, lfsr);
+  EXPECT(packet.btb.mask == field_mask(31, 31));
+
+  // A branch onto its own address is a window loop
+  tables.btb[2][0x80] = put_slot(loop_entry, 1, make_slot(9, kCond, 0x1012));
+  block = predict(tables, 0, 0x1004, true);
+  packet = train(block, mispredict(6, kCond, true, 0x1100), recent, lfsr);
+  EXPECT(packet.btb.mask == field_mask(0, 31));
+
   // New target for the jump at offset 9
   tables.btb[2][0x80] = entry;
   block = predict(tables, 0, 0x1000, true);
