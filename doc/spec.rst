@@ -449,12 +449,21 @@ Mispredict record, taken, no slot at ``o``, window way exists, storable
    A window loop is a conditional slot whose target, rebuilt as in s1
    with the block's start PC, lies in the block's window at or before
    the slot's own offset (delta 00, target bits 19:4 equal to
-   ``start_pc[20:5]``, target bits 3:0 at most the slot offset). Its next
-   iteration starts in the same window right after the flush, before a
-   retired insertion can reach the table, so replacing it costs a
-   mispredict on every iteration until it is inserted again. For
-   example, with slots at 0x10162 (a forward branch) and 0x10172 (back to
-   0x10164), a taken miss at 0x1016c replaces the slot of 0x10162.
+   ``start_pc[20:5]``, target bits 3:0 at most the slot offset). The
+   offsets from the target offset up to, but not including, the slot
+   offset are the loop body. The slot is not a window loop when the
+   other slot of the view, or the branch being inserted, has a type
+   other than conditional and an offset in the loop body, because that
+   branch always leaves the loop.
+
+   We keep a window loop because its next iteration starts in the same
+   window right after the flush, before a retired insertion can reach
+   the table, so replacing it costs a mispredict on every iteration
+   until it is inserted again. For example, with slots at 0x10162 (a
+   forward branch) and 0x10172 (back to 0x10164), a taken miss of the
+   conditional at 0x1016c replaces the slot of 0x10162. A conditional at
+   0x1014c back to 0x10148 is not a window loop while the other slot
+   holds a jump at 0x1014a.
 
 Mispredict record, taken, no window way, storable
    A new entry is allocated in the lowest way whose view is invalid, or
