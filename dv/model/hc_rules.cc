@@ -34,12 +34,17 @@ unsigned window_slots(u128 entry, unsigned start, std::array<unsigned, 2> &phys)
   return count;
 }
 
-// A conditional slot that branches back into its own window at or before itself. Its next
-// iteration is predicted before a retired re-insertion reaches the BTB, so it is kept.
-bool window_loop(uint64_t start_pc, const Slot &slot) {
+// A conditional slot that branches back into its own window at or before itself, with no
+// always-taken branch of the view or of the insertion in between. Its next iteration is
+// predicted before a retired re-insertion reaches the BTB, so it is kept.
+bool window_loop(uint64_t start_pc, const Slot &slot, const Slot &other, const FlushRecord &record) {
   if (!slot.valid || slot.type != kCond) return false;
   uint64_t target = rebuild_target(start_pc, slot);
-  return (target >> 5) == (start_pc >> 5) && pc_offset(target) <= slot.offset;
+  if ((target >> 5) != (start_pc >> 5) || pc_offset(target) > slot.offset) return false;
+
+  auto in_body = [&](unsigned offset) { return offset >= pc_offset(target) && offset < slot.offset; };
+  if (other.valid && other.type != kCond && in_body(other.offset)) return false;
+  return record.type == kCond || !in_body(record.offset);
 }
 
 // Cuts the block at the first taken window slot
@@ -583,8 +588,8 @@ Packet train(const Block &block, const Outcome &outcome, const RecentRows &recen
     if (window_way >= 0) {
       Slot first = get_slot(view[window_way], 0);
       Slot second = get_slot(view[window_way], 1);
-      bool first_loop = window_loop(block.start_pc, first);
-      bool second_loop = window_loop(block.start_pc, second);
+      bool first_loop = window_loop(block.start_pc, first, second, record);
+      bool second_loop = window_loop(block.start_pc, second, first, record);
       if (!first.valid) {
         new_slot = 0;
       } else if (!second.valid) {

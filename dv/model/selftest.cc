@@ -474,6 +474,22 @@ void test_train_window_way() {
   packet = train(block, mispredict(6, kCond, true, 0x1100), recent, lfsr);
   EXPECT(packet.btb.mask == field_mask(0, 31));
 
+  // A conditional in the loop body leaves it a window loop, a jump there does not
+  tables.btb[2][0x80] = put_slot(loop_entry, 0, make_slot(3, kCond, 0x1014));
+  block = predict(tables, 0, 0x1004, true);
+  packet = train(block, mispredict(6, kCond, true, 0x1100), recent, lfsr);
+  EXPECT(packet.btb.mask == field_mask(0, 31));
+  tables.btb[2][0x80] = put_slot(loop_entry, 0, make_slot(3, kJump, 0x1014));
+  block = predict(tables, 0, 0x1004, true);
+  packet = train(block, mispredict(6, kCond, true, 0x1100), recent, lfsr);
+  EXPECT(packet.btb.mask == field_mask(31, 31));
+
+  // Inserting a jump into the loop body
+  tables.btb[2][0x80] = loop_entry;
+  block = predict(tables, 0, 0x1004, true);
+  packet = train(block, mispredict(6, kJump, true, 0x1100), recent, lfsr);
+  EXPECT(packet.btb.mask == field_mask(31, 31) && get_slot(packet.btb.data, 1).type == kJump);
+
   // New target for the jump at offset 9
   tables.btb[2][0x80] = entry;
   block = predict(tables, 0, 0x1000, true);
