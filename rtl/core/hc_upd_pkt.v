@@ -145,9 +145,44 @@ module hc_upd_pkt (
   wire insert = rec_mispredict & rec_taken & window_found & ~slot_found & target_storable;
   wire allocate = rec_mispredict & rec_taken & ~window_found & target_storable;
 
-  // Equal offsets replace slot 1, the one s1 ignores.
+  // Window loops
+  // A conditional that branches back into its own window at or before itself
+  // is kept on an insert, because its next iteration is fetched before a
+  // retired re-insertion could reach the table. A jump or other always-taken
+  // branch in the loop body, stored or being inserted, disqualifies it.
+  wire [HC_SLOTS-1:0] window_loop;
+
+  genvar candidate;
+  generate
+    for (candidate = 0; candidate < HC_SLOTS; candidate = candidate + 1) begin : g_loop
+      wire [HC_SLOT_W-1:0] slot_bits = (candidate == 0) ? window_slot0 : window_slot1;
+      wire [HC_SLOT_W-1:0] other_bits = (candidate == 0) ? window_slot1 : window_slot0;
+      wire [HC_OFFSET_W-1:0] loop_end = slot_bits[HC_SLOT_OFF_LSB+:HC_OFFSET_W];
+      wire [HC_OFFSET_W-1:0] loop_start = slot_bits[HC_SLOT_TGT_LSB+:HC_OFFSET_W];
+      wire [HC_OFFSET_W-1:0] other_offset = other_bits[HC_SLOT_OFF_LSB+:HC_OFFSET_W];
+
+      wire backward = slot_bits[HC_SLOT_VALID_BIT]
+                    & (slot_bits[HC_SLOT_TYPE_LSB+:HC_TYPE_W] == HC_TYPE_COND)
+                    & (slot_bits[HC_SLOT_DELTA_LSB+:HC_SLOT_DELTA_W] == {HC_SLOT_DELTA_W{1'b0}})
+                    & (slot_bits[HC_SLOT_TGT_LSB+HC_OFFSET_W+:HC_SLOT_TGT_W-HC_OFFSET_W] == start_pc[HC_REGION_LSB-1:HC_OFFSET_W+1])
+                    & (loop_start <= loop_end);
+
+      wire other_exits = other_bits[HC_SLOT_VALID_BIT]
+                       & (other_bits[HC_SLOT_TYPE_LSB+:HC_TYPE_W] != HC_TYPE_COND)
+                       & (other_offset >= loop_start)
+                       & (other_offset < loop_end);
+      wire record_exits = (rec_type != HC_TYPE_COND) & (rec_offset >= loop_start) & (rec_offset < loop_end);
+
+      assign window_loop[candidate] = backward & ~other_exits & ~record_exits;
+    end
+  endgenerate
+
+  // Insert victim
+  // A lone window loop stays, otherwise equal offsets replace slot 1, the one
+  // s1 ignores.
   wire insert_slot = ~window_slot0[HC_SLOT_VALID_BIT] ? 1'b0
                    : ~window_slot1[HC_SLOT_VALID_BIT] ? 1'b1
+                   : (window_loop[0] ^ window_loop[1]) ? window_loop[0]
                    : ~(window_slot0[HC_SLOT_OFF_LSB+:HC_OFFSET_W] > window_slot1[HC_SLOT_OFF_LSB+:HC_OFFSET_W]);
 
   wire [1:0] alloc_way = ~view_valid[0] ? 2'd0
