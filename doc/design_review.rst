@@ -8,7 +8,8 @@ reading of the plan against the requirements added S1 and S2, and a
 review of the first specification by a reviewer who had not written it
 added S3 to S10. A code review of the first release added S11 to S13,
 and a review of the tagged-table specification by a reviewer who had
-not written it added S14 to S16. The last column names the test or run that covers the case.
+not written it added S14 to S16. Measurements of target 2 in the
+second release added S17 and S18. The last column names the test or run that covers the case.
 Test names are those of ``dv/run_tests.sh``.
 
 .. list-table::
@@ -224,7 +225,8 @@ Test names are those of ``dv/run_tests.sh``.
        12,288 cycles.
      - ``sweep_wait`` (one thread in a one-window loop with back-to-back
        sweeps), the bounds of ``hc_chk_wait`` in every test, and the model
-       and the hc_upd unit model, which check the winner of every meeting.
+       and the hc_upd unit model, which check the winner of every meeting,
+       and the ``wbuf`` proof of both bounds for any sweep requests.
    * - S16
      - An empty grant cycle breaks the four-cycle starvation bound and
        delays the regrant of an override that acts in it.
@@ -235,3 +237,27 @@ Test names are those of ``dv/run_tests.sh``.
      - The ``arb`` proof (bound over grant opportunities) and
        ``override_cost``, which counts regrants delayed by an empty cycle
        apart
+   * - S17
+     - The loop window at 0x10160 of ``ackermann`` holds four
+       conditionals in two slots. Replacing the slot with the larger
+       offset evicts the loop's own back edge (0x10172), and its next
+       iteration is predicted two cycles after the flush, before the
+       retired re-insertion reaches the BTB, so it misses again (490
+       repeated misses in 20,000 records, target 2 missed at 1.145).
+     - Medium
+     - A slot insertion keeps a window loop, a conditional that branches
+       back into its own window with no always-taken branch in the loop
+       body, and replaces the other slot (specification, BTB update).
+     - ``mpki_ackermann`` (ratio 1.063), ``mpki_strsearch`` (the loop-body
+       exclusion), the model self-test
+   * - S18
+     - A new provider that was right is overruled by the use-alternate
+       counter, and the slot allocates above it. On ``period10`` the
+       allocations climb past T2 to T3, which then holds the loop exit,
+       and T2 provides 4 slots.
+     - Low
+     - No allocation is attempted when the snapshot marks the provider as
+       new and its direction equals the outcome, the usual TAGE rule
+       (specification, Training of the tagged tables).
+     - ``provider_t2`` (T2 provides 789 slots), the hc_upd_tage unit test
+       ``new_provider``, the model self-test ``tage_new_provider``

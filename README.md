@@ -31,7 +31,8 @@ Every part below runs at the top level against the reference model:
   consecutive cycles across taken BTB hits.
 - 4,096-entry, 4-way BTB with thread ID, 12-bit partial tag and two slots
   per 32-byte window (offset, type, compressed flag, 20-bit target with a
-  region delta).
+  region delta). A slot insertion keeps a loop that branches back within
+  its own window.
 - TAGE direction predictor: an 8,192-entry bimodal base of two 2-bit
   counters per entry and seven tagged tables of 2,048 entries (a 3-bit
   counter per slot, 2-bit useful counter, 12-bit tag, 2-bit thread ID)
@@ -97,10 +98,10 @@ All figures below come from `make test` with the tagged tables on.
 | Taken BTB hits whose next block issued in the next cycle | 1490 of 1490 | no bubble (target 1) | `zero_bubble` |
 | Blocks killed per override | 1.999 (753 overrides) | 2 cycles (target 1) | `override_cost` |
 | Overridden threads granted again in the override cycle | 752 of 753, the other held by FTQ credit | | `override_cost` |
-| Flushes followed by the thread's next grant two cycles later, one thread | 1090 of 1090 | within two cycles (target 4) | `repair_latency` |
+| Flushes followed by the thread's next grant two cycles later, one thread | 1113 of 1113 | within two cycles (target 4) | `repair_latency` |
 | Flush processing cycles in which another thread lost a grant | 0 | never (target 4) | `repair_others` |
-| Conditional MPKI over the whole suite against the immediate-update model | 20.86 against 22.21 (ratio 0.94) | at most 5% above (target 2) | `mpki_suite` |
-| Largest four-thread MPKI increase over one thread, judged traces | 1.7% (strsearch) | at most 20% (target 3) | `mpki_four_a` to `_c` |
+| Conditional MPKI over the whole suite against the immediate-update model | 20.27 against 21.53 (ratio 0.94) | at most 5% above (target 2) | `mpki_suite` |
+| Largest four-thread MPKI increase over one thread, judged traces | 0.4% (strsearch) | at most 20% (target 3) | `mpki_four_a` to `_c` |
 | Longest wait of a table write for reads | 5 cycles | the specification's bound, 6 | `write_wait`, every test |
 | Longest wait of a tagged write of the oldest packet while sweeps run | 11 cycles | the specification's bound, 12 | `sweep_wait` |
 | Longest wait of an aging sweep row | 11 cycles | the specification's bound, 12 | `sweep_wait` |
@@ -115,17 +116,17 @@ Each row comes from the test `mpki_<trace>` on its own seed.
 
 | Trace | Design MPKI | Reference MPKI | Ratio | Judged |
 |---|---|---|---|---|
-| quicksort | 57.43 | 57.46 | 1.00 | yes |
-| strsearch | 48.69 | 51.33 | 0.95 | yes |
-| ackermann | 39.59 | 34.57 | 1.145 | yes, missed |
-| calls | 25.46 | 46.84 | 0.54 | yes |
-| fnptr | 18.55 | 18.65 | 0.99 | no (1,461) |
-| interp | 3.53 | 3.77 | 0.94 | no (457) |
-| bstree | 38.92 | 39.63 | 0.98 | yes |
-| heapsort | 27.05 | 27.33 | 0.99 | yes |
-| hashprobe | 43.19 | 41.69 | 1.036 | yes, at the limit |
-| lzpack | 30.91 | 28.05 | 1.10 | yes, missed |
-| editdist | 47.65 | 62.53 | 0.76 | yes |
+| quicksort | 56.03 | 55.91 | 1.00 | yes |
+| strsearch | 48.80 | 51.07 | 0.96 | yes |
+| calls | 25.42 | 46.84 | 0.54 | yes |
+| bstree | 39.48 | 39.09 | 1.01 | yes |
+| heapsort | 26.90 | 26.83 | 1.00 | yes |
+| editdist | 47.55 | 62.50 | 0.76 | yes |
+| hashprobe | 43.59 | 41.41 | 1.053 | yes, missed |
+| lzpack | 31.02 | 27.75 | 1.118 | yes, missed |
+| ackermann | 27.06 | 25.45 | 1.063 | no (1,680) |
+| fnptr | 18.28 | 18.09 | 1.01 | no (1,417) |
+| interp | 3.23 | 2.98 | 1.08 | no (361) |
 
 Return mispredictions over executed returns (tests
 `returns_on_<program>` and `returns_off_<program>`):
@@ -137,9 +138,10 @@ Return mispredictions over executed returns (tests
 | quicksort | 224 | 0.03 | 0.49 |
 | ackermann | 1,173 | 0.78 | 0.66 |
 
-Most ackermann return mispredictions are returns the BTB does not hold
-(one window holds six branches and an entry keeps two), and the rest
-come from recursion deeper than 16.
+Most ackermann return mispredictions are returns the BTB does not hold.
+The window at 0x10020 holds six branches and an entry keeps two, so the
+return at 0x10030 and the jump at 0x1003c keep replacing each other. The
+rest come from recursion deeper than 16.
 
 Synthesis of the full-size design at the slow corner, ideal clock and
 wires (`make synth`):
@@ -200,48 +202,49 @@ train-once invariants. The test list and the cover points are in
 Each line is a missed target, a feature not yet built, a failing test or
 a weakness that a test, review or probe found, with its reason.
 
-1. Target 2 is missed on `ackermann`: conditional MPKI 39.59 against
-   34.57 for the immediate-update model (14.5% above, limit 5%), test
-   `mpki_ackermann`, listed as a known failure. Its conditionals sit in
-   deep recursion with windows of up to six branches, so delayed
-   training and wrong-path history matter more there than elsewhere. The
-   cause has not been narrowed down further.
-2. Test `provider_t2` fails and is listed as a known failure. One
-   iteration of `period10` pushes 10 history bits (nine inner branches
-   and the outer one), so T2's 11 bits can tell the loop exit, but so can
-   every longer table, and the longest hit provides. In the test every
-   thread's allocations for the exit climb past T2 within its first few
-   exits. An allocation above T1 takes T3 as the second lowest candidate
-   when `lfsr[2]` is set. A new T2 entry is overruled by the alternate
-   while the thread's use-alternate counter is 8 or more (T1 entries,
-   which cannot tell the exit from the iterations before it, raise the
-   counter to as much as 11). The taken outer branch in the exit block is
-   predicted by the new entry's second counter, which starts at 3. The
-   last two mispredict and allocate above T2. Once T3 holds the exit, its
-   25 bits repeat every iteration and it predicts both slots right, so
-   nothing allocates again. T2 provides 4 slots (10 required) and T3
-   1,569. T2 provides 1,979 slots in `provider_t1`, and 2,098 in
-   `provider_t2_exit8`, where the history beyond T2's reach changes every
-   four iterations.
-3. Target 2 is missed on `lzpack`: conditional MPKI 30.91 against 28.05
-   for the immediate-update model (10.2% above, limit 5%), test
-   `mpki_lzpack`, listed as a known failure. Run by hand on seeds 1 to 4
-   the ratio is 1.079 to 1.101, so the miss is outside the spread between
-   seeds. The cause has not been narrowed down.
-4. Target 2 on `hashprobe` sits at the limit. `mpki_hashprobe` passes on
-   its own seed with a ratio of 1.036, but run by hand on seeds 1 to 4 the
-   ratio is 1.059, 1.077, 1.033 and 1.052, so three of those four seeds
-   miss the target. A change that moves the seeds can turn this test red
-   without any change in the design.
-5. Eleven of the twenty traces stay below the 2,000 reference
+1. Target 2 is missed on `lzpack` (ratio 1.118) and `hashprobe` (1.053),
+   tests `mpki_lzpack` and `mpki_hashprobe`, both listed as known
+   failures. This is after two attempts. The first release gave 1.10 and
+   1.036 (hashprobe passed on its own seed but ranged from 1.033 to 1.077
+   over seeds 1 to 4). The second attempt added the BTB window-loop rule
+   and the allocation exception for a right new provider (specification,
+   BTB update and Training), which brought ackermann from 1.145 to 1.063
+   and made `provider_t2` pass, but left these two traces where they
+   were. A timed copy of the reference run, which reproduces the
+   design's MPKI within 2%, puts 87 to 96% of both gaps on BTB slot
+   insertion at retire. A window with three branches keeps two of them,
+   and after a replacement the next loop iteration is predicted two or
+   three cycles after the flush, before the retired re-insertion reaches
+   the BTB. Delayed tagged and bimodal training costs 12 to 42
+   mispredictions of the 270 to 300 on lzpack. In the same copy a
+   per-thread overlay that lets lookups see a flushed taken branch
+   before its write lands brings every judged ratio to 1.021 or less,
+   but raises the suite MPKI by 6.7% (calls and editdist lose what the
+   delay gives them), so it was not built.
+2. `ackermann` reaches 1.063 against the immediate-update model, above
+   the 5% of target 2, but its reference run now mispredicts 1,680 times,
+   below the 2,000 at which a trace is judged, so `mpki_ackermann` passes
+   without judging it.
+3. Twelve of the twenty traces stay below the 2,000 reference
    mispredictions at which a 5% difference is outside run-to-run noise,
-   so they are judged only through the suite total. On `calls` the
-   immediate-update model loses every conditional to BTB slot thrash (two
-   slots for windows of up to six branches) and mispredicts all 2,532 it
-   sees, so the ratio of 0.54 there says little about the tagged tables.
-   On `editdist` the design mispredicts 4,634 times against 6,081 for the
-   immediate-update model (ratio 0.76). The cause of that gap has not been
-   looked into.
+   so they are judged only through the suite total. On `calls` and
+   `editdist` the ratio mostly measures when slot replacements land. Their
+   hot windows hold four and three branches, two of which keep replacing
+   each other in one slot. The immediate-update model writes each
+   replacement before the next block is predicted, so it misses both on
+   every pass (all 2,532 conditionals of calls that it sees, 5,704 of the
+   6,078 mispredictions of editdist). The design predicts the next block
+   before the write lands, which hides half of them.
+4. Target 2 on `hashprobe` and `lzpack` moves by up to 4% between seeds
+   (`doc/verification.rst`), more than the 2% measured on the first four
+   traces.
+5. Test `sweep_wait` reaches the case of design review S15 only once.
+   In its 19 sweeps one sweep row waited both for reads and for a
+   buffered write of its table. One thread in a one-window loop trains
+   its tagged entries only until their counters saturate, so buffered
+   writes to the table whose row it reads stay rare, and a run in which
+   every oldest packet writes that table is not reached. The `wbuf`
+   proof covers the bound for any sequence of requests.
 6. `make pnr` and the gate-level check of the synthesized netlist from X
    in Icarus do not exist yet. The `make synth` figures have no wire delay
    and an ideal clock, so they are not sign-off figures. At 245,000 cells
@@ -262,7 +265,11 @@ a weakness that a test, review or probe found, with its reason.
     designers of those units, with reference models of their own written
     from the specification. The hc_ftq and hc_upd testbenches, the
     top-level testbench, the C++ model and the checkers were written
-    without reading the RTL they check.
+    without reading the RTL they check, except that a search for the
+    bound signal names of hc_upd_wbuf showed the writer of the wait
+    checker a few of its wire declarations. The change of
+    `hc_chk_wbuf` for the shared tagged port was written with that RTL at
+    hand.
 11. The formal proofs of the history and the FTQ run at small sizes (a
     32-bit buffer, eight entries). The full sizes are checked in
     simulation by the same properties as bound assertions.
@@ -272,9 +279,3 @@ a weakness that a test, review or probe found, with its reason.
     while a packet computed from the old record is still in the write
     buffer, so that packet's useful write can set the bit again. The
     specification allows it and the model follows it.
-12. Test `sweep_wait` reaches the case of design review S15 only once.
-    In its 19 sweeps one sweep row waited both for reads and for a
-    buffered write of its table. One thread in a one-window loop trains
-    its tagged entries only until their counters saturate, so buffered
-    writes to the table whose row it reads stay rare, and a run in which
-    every oldest packet writes that table is not reached.
