@@ -108,6 +108,24 @@ testbench compares the u2 tagged computation with a reference function
 written from the training rules. Each ``run.sh`` prints its pass and fail
 counts and exits non-zero on a failure.
 
+The hc_upd test ``window_loop`` trains 28 blocks whose BTB view holds two
+valid slots and meets a taken miss at an offset without a slot, and
+checks which slot is replaced. The views hold a window loop beside a
+forward branch in either physical slot, with the inserted branch before,
+at the start of, inside and after the loop body, a non-conditional other
+slot inside and outside the body, two loops, neither (a target one past
+the branch, in the next window or region, a backward jump) and equal
+offsets. One more case inserts a loop and then, from the same stale
+snapshot, a branch after it, so the loop is seen through the recent-row
+record. The expected slot of each case is written in the test from the
+rule, and every write is also compared with the model as in the other
+tests. Random runs draw one record target and one slot target in four
+inside the block's own window, mostly at or before the branch.
+``upd_ref.cc`` classifies every insert beside two valid slots with a
+second implementation of the rule and fails on a different slot. It also
+counts the inserts where the rule, or one of its two exclusions, changed
+the slot, and a random run that reaches none of any of the three fails.
+
 Tests
 -----
 
@@ -186,6 +204,13 @@ every cycle's grant, allocation, transfer and table events.
      - Flushes at slot 1 of a block with two conditional slots (at least 5,
        program ``twocond``)
      - R4
+   * - ``window_loop``
+     - ``windowloop`` alone, bit-exact. A one-window loop whose backward
+       branch is preceded by two forward branches that take turns being
+       taken, so every iteration misses on the one that the entry lacks.
+       The insert meets the loop slot and the other forward branch, and
+       the loop slot must stay
+     - BTB update, window loop
    * - ``rvc_calls``
      - ``fnptr`` and ``rvcall``, with at least 50 compressed indirect calls
        and 50 compressed returns executed

@@ -88,6 +88,7 @@ tests+=(
   "ras_en|23|+test=ras_en +prog0=$traces/fnptr +prog1=$traces/calls +prog2=$cases/leafcall +prog3=$cases/rvcall +records=4000 $holds +need_btb_returns=200 +need_ras_differs=20"
   "btb_sets|33|+prog0=$cases/btbsets +prog1=$cases/btbsets +prog2=$cases/btbsets +prog3=$cases/btbsets $holds +need_way1_hits=20 +need_way2_hits=20 +need_way3_hits=20 +need_btb_evictions=20"
   "kind_rewrite|34|+prog0=$cases/swapjump +switch0=$cases/swapcond +prog1=$cases/swapjump +switch1=$cases/swapcond +need_switches=2 +need_kind_rewrites=2"
+  "window_loop|37|+prog0=$cases/windowloop"
   "ram_seed|35|$four_b +records=1000 $holds +ram_seed=977"
 )
 

@@ -114,6 +114,9 @@ module tb_hc_upd;
   localparam int EvAgingMeet = 18;
   localparam int EvTriggerRunning = 19;
   localparam int EvRecordSameCycle = 20;
+  localparam int EvLoopKept = 21;
+  localparam int EvLoopEndedBySlot = 22;
+  localparam int EvLoopEndedByInsert = 23;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -1043,6 +1046,144 @@ module tb_hc_upd;
     end
   endtask
 
+  // Window loops: which slot a taken miss replaces when both slots are valid
+  int loop_case = 0;
+
+  function automatic bit [47:0] loop_window();
+    return 48'h0000_0700_0000 + 48'(32 * loop_case);
+  endfunction
+
+  function automatic bit [15:0] window_field();
+    bit [47:0] pc = loop_window();
+    return pc[20:5];
+  endfunction
+
+  // Conditional or other slot whose target is in this window at the given offset
+  function automatic bit [30:0] back_slot(bit [3:0] offset, bit [3:0] target,
+                                          bit [2:0] kind = HC_TYPE_COND);
+    return make_slot(offset, kind, 0, 2'b00, {window_field(), target});
+  endfunction
+
+  // Slot whose target is in another window of the same region
+  function automatic bit [30:0] away_slot(bit [3:0] offset, bit [2:0] kind);
+    return make_slot(offset, kind, 0, 2'b00, {window_field() + 16'h40, offset});
+  endfunction
+
+  task automatic insert_case(string name, bit [30:0] slot1, bit [30:0] slot0, bit [3:0] offset,
+                             bit [2:0] kind, int replaced);
+    bit [ 47:0] pc = loop_window();
+    bit [ 76:0] entry = make_entry(1, pc, slot1, slot0);
+    bit [475:0] snap = make_snap(1, 2'd2, 4'b0100, entry, 4'b0101, 2'b00, 2'b11, pc);
+    bit [ 76:0] mask = 77'h7FFF_FFFF << (31 * replaced);
+
+    clear_logs();
+    train_q.push_back(with_record(
+                      make_train(1, snap), HC_FLUSH_MISPREDICT, offset, kind, 0, 1, pc + 48'h400));
+    drain();
+    expect_true(btb_log.size() == 1, $sformatf(
+                "%s: %0d BTB writes, expected 1", name, btb_log.size()));
+    if (btb_log.size() > 0) begin
+      expect_true(btb_log[0].en == 4'b0100 && btb_log[0].mask == mask, $sformatf(
+                  "%s: mask %h, expected slot %0d replaced", name, btb_log[0].mask, replaced));
+      expect_true(btb_log[0].data[31*replaced+26+:4] == offset, $sformatf(
+                  "%s: inserted slot offset", name));
+    end
+    loop_case++;
+  endtask
+
+  task automatic test_window_loop();
+    bit [ 47:0] pc;
+    bit [ 76:0] entry;
+    bit [475:0] snap;
+
+    finish_sweep();
+
+    // Loop in slot 1 from 12 back to 6, forward branch in slot 0
+    insert_case("jump before the body", back_slot(12, 6), away_slot(3, HC_TYPE_COND), 1,
+                HC_TYPE_JUMP, 0);
+    insert_case("jump just before the body", back_slot(12, 6), away_slot(3, HC_TYPE_COND), 5,
+                HC_TYPE_JUMP, 0);
+    insert_case("conditional inside the body", back_slot(12, 6), away_slot(3, HC_TYPE_COND), 8,
+                HC_TYPE_COND, 0);
+    insert_case("jump at the loop target", back_slot(12, 6), away_slot(3, HC_TYPE_COND), 6,
+                HC_TYPE_JUMP, 1);
+    insert_case("call inside the body", back_slot(12, 6), away_slot(3, HC_TYPE_COND), 9,
+                HC_TYPE_CALL, 1);
+    insert_case("return at the end of the body", back_slot(12, 6), away_slot(3, HC_TYPE_COND), 11,
+                HC_TYPE_RET, 1);
+    insert_case("indirect jump after the loop", back_slot(12, 6), away_slot(3, HC_TYPE_COND), 14,
+                HC_TYPE_IND, 0);
+
+    // Other slot inside and outside the body
+    insert_case("jump slot inside the body", back_slot(12, 6), away_slot(9, HC_TYPE_JUMP), 2,
+                HC_TYPE_COND, 1);
+    insert_case("jump slot at the loop target", back_slot(12, 6), away_slot(6, HC_TYPE_JUMP), 14,
+                HC_TYPE_COND, 1);
+    insert_case("call slot before the body", back_slot(12, 6), away_slot(4, HC_TYPE_CALL), 2,
+                HC_TYPE_COND, 0);
+    insert_case("conditional slot inside the body", back_slot(12, 6), away_slot(9, HC_TYPE_COND),
+                14, HC_TYPE_JUMP, 0);
+
+    // Loop in slot 0
+    insert_case("loop in slot 0", away_slot(3, HC_TYPE_COND), back_slot(12, 6), 1, HC_TYPE_JUMP, 1);
+    insert_case("loop in slot 0, jump inside", away_slot(3, HC_TYPE_COND), back_slot(12, 6), 7,
+                HC_TYPE_JUMP, 0);
+    insert_case("loop in slot 0, jump slot inside", away_slot(8, HC_TYPE_JUMP), back_slot(12, 6), 1,
+                HC_TYPE_COND, 0);
+
+    // Both slots window loops
+    insert_case("two loops, larger in slot 1", back_slot(12, 8), back_slot(5, 2), 14, HC_TYPE_JUMP,
+                1);
+    insert_case("two loops, larger in slot 0", back_slot(5, 2), back_slot(12, 8), 14, HC_TYPE_JUMP,
+                0);
+    insert_case("two nested loops", back_slot(5, 4), back_slot(12, 2), 14, HC_TYPE_JUMP, 0);
+    insert_case("jump ends the smaller loop", back_slot(5, 2), back_slot(12, 8), 3, HC_TYPE_JUMP,
+                1);
+
+    // Neither slot a window loop
+    insert_case("target one past the branch", back_slot(12, 13), away_slot(3, HC_TYPE_COND), 1,
+                HC_TYPE_JUMP, 1);
+    insert_case("target in the next window", make_slot(
+                12, HC_TYPE_COND, 0, 2'b00, {window_field() + 16'd1, 4'd6}), away_slot(
+                3, HC_TYPE_COND), 1, HC_TYPE_JUMP, 1);
+    insert_case("target in the next region", make_slot(
+                12, HC_TYPE_COND, 0, 2'b01, {window_field(), 4'd6}), away_slot(3, HC_TYPE_COND), 1,
+                HC_TYPE_JUMP, 1);
+    insert_case("backward jump", back_slot(12, 6, HC_TYPE_JUMP), away_slot(3, HC_TYPE_COND), 1,
+                HC_TYPE_COND, 1);
+    insert_case("branch to itself", back_slot(12, 12), away_slot(3, HC_TYPE_COND), 1, HC_TYPE_JUMP,
+                0);
+
+    // Equal offsets
+    insert_case("equal offsets, loop in slot 1", back_slot(8, 4), away_slot(8, HC_TYPE_COND), 1,
+                HC_TYPE_JUMP, 0);
+    insert_case("equal offsets, loop in slot 0", away_slot(8, HC_TYPE_COND), back_slot(8, 4), 1,
+                HC_TYPE_JUMP, 1);
+    insert_case("equal offsets, two loops", back_slot(8, 4), back_slot(8, 2), 1, HC_TYPE_JUMP, 1);
+    insert_case("equal offsets, jump inside", back_slot(8, 4), away_slot(8, HC_TYPE_COND), 5,
+                HC_TYPE_JUMP, 1);
+
+    // A loop inserted by one retire is kept by the next one from the same stale snapshot
+    pc = loop_window();
+    entry = make_entry(1, pc, 31'b0, away_slot(3, HC_TYPE_COND));
+    snap = make_snap(1, 2'd2, 4'b0100, entry, 4'b0101, 2'b00, 2'b01, pc);
+    clear_logs();
+    train_q.push_back(
+        with_record(make_train(1, snap), HC_FLUSH_MISPREDICT, 4'd12, HC_TYPE_COND, 0, 1, pc + 48'd12
+        ));
+    train_q.push_back(
+        with_record(
+        make_train(1, snap), HC_FLUSH_MISPREDICT, 4'd14, HC_TYPE_JUMP, 0, 1, pc + 48'h400));
+    drain();
+    expect_true(btb_log.size() == 2, $sformatf(
+                "record view: %0d BTB writes, expected 2", btb_log.size()));
+    if (btb_log.size() == 2) begin
+      expect_true(btb_log[0].mask == (77'h7FFF_FFFF << 31), "record view: loop goes to slot 1");
+      expect_true(btb_log[1].mask == 77'h7FFF_FFFF && btb_log[1].data[29:26] == 4'd14,
+                  "record view: the next insert replaces slot 0");
+    end
+  endtask
+
   // Buffer full behind a held row: later packets drop and leave no record
   function automatic train_t stale_rewrite(bit [47:0] window, bit [1:0] way);
     bit [76:0] e = make_entry(0, window, 31'b0, make_slot(4'd8, HC_TYPE_JUMP, 0, 2'b00, 20'h00010));
@@ -1620,7 +1761,10 @@ module tb_hc_upd;
       EvAgingPortWait,
       EvBufferPortWait,
       EvAgingMeet,
-      EvRecordSameCycle
+      EvRecordSameCycle,
+      EvLoopKept,
+      EvLoopEndedBySlot,
+      EvLoopEndedByInsert
   };
 
   initial begin
@@ -1643,19 +1787,20 @@ module tb_hc_upd;
     apply_reset(3);
 
     case (name)
-      "loop":       test_loop();
-      "reuse":      test_reuse();
-      "alloc":      test_alloc();
-      "slots":      test_slots();
-      "equal":      test_equal();
-      "full":       test_full();
-      "conflict":   test_conflict();
-      "sweep":      test_sweep();
-      "tage":       test_tage();
-      "wait":       test_wait();
-      "aging":      test_aging();
-      "age_period": test_age_period();
-      "age_enable": test_age_enable();
+      "loop":        test_loop();
+      "reuse":       test_reuse();
+      "alloc":       test_alloc();
+      "slots":       test_slots();
+      "equal":       test_equal();
+      "window_loop": test_window_loop();
+      "full":        test_full();
+      "conflict":    test_conflict();
+      "sweep":       test_sweep();
+      "tage":        test_tage();
+      "wait":        test_wait();
+      "aging":       test_aging();
+      "age_period":  test_age_period();
+      "age_enable":  test_age_enable();
       "random": begin
         test_random(seed, cycles);
         for (int i = 0; i < upd_ref_events(); i++)
@@ -1666,7 +1811,7 @@ module tb_hc_upd;
         if (upd_ref_event(required[i]) == 0)
           fail($sformatf("random run never reached: %s", upd_ref_event_name(required[i])));
       end
-      default:      fail($sformatf("unknown test %s", name));
+      default:       fail($sformatf("unknown test %s", name));
     endcase
 
     if (upd_ref_mismatches() != 0 && errors == 0) errors = upd_ref_mismatches();

@@ -243,6 +243,9 @@ enum Event : unsigned {
   kAgingMeet,
   kTriggerWhileRunning,
   kRecordSameCycle,
+  kLoopKept,
+  kLoopEndedBySlot,
+  kLoopEndedByInsert,
   kEvents
 };
 
@@ -251,7 +254,34 @@ const char *const kEventName[kEvents] = {
     "tagged allocation", "use-alternate change", "LFSR step", "tagged base from a record",
     "blocked cycle",   "grant_stall",   "aging start",       "aging end",       "aging write",
     "aging read wait", "aging port wait", "buffer port wait", "record aged",     "aging meets allocation",
-    "aging trigger while running", "record pushed as its row ages"};
+    "aging trigger while running", "record pushed as its row ages", "window loop kept",
+    "loop ended by the other slot", "loop ended by the insert"};
+
+// A second reading of the window-loop rule, kept apart from the shared rules so that the slot an
+// insert replaces is checked twice. The flags drop the rule or one exclusion, which tells whether
+// it decided the insert.
+bool loop_shape(uint64_t start_pc, const hc::Slot &slot, unsigned &target) {
+  target = slot.target_bits & 15;
+  return slot.valid && slot.type == hc::kCond && slot.delta == 0 &&
+         (slot.target_bits >> 4) == ((start_pc >> 5) & 0xFFFF) && target <= slot.offset;
+}
+
+unsigned replaced_slot(uint64_t start_pc, const std::array<hc::Slot, 2> &slots,
+                       const hc::FlushRecord &record, bool rule, bool slot_exclusion,
+                       bool insert_exclusion) {
+  std::array<bool, 2> loop{};
+  for (unsigned i = 0; i < 2; i++) {
+    const hc::Slot &slot = slots[i];
+    const hc::Slot &other = slots[1 - i];
+    unsigned target = 0;
+    loop[i] = loop_shape(start_pc, slot, target);
+    auto inside = [&](unsigned offset) { return offset >= target && offset < slot.offset; };
+    if (slot_exclusion && other.type != hc::kCond && inside(other.offset)) loop[i] = false;
+    if (insert_exclusion && record.type != hc::kCond && inside(record.offset)) loop[i] = false;
+  }
+  if (rule && loop[0] != loop[1]) return loop[0] ? 1 : 0;
+  return slots[0].offset > slots[1].offset ? 0 : 1;
+}
 
 // Cycle model of hc_upd
 bool debug = false;
@@ -313,6 +343,8 @@ class Unit {
  private:
   int mismatch(const std::string &what, const std::string &expected, const std::string &seen_text);
   int compare(const Ports &expected, const Ports &seen);
+  int check_insert(const hc::Block &block, const hc::FlushRecord &record,
+                   const hc::BtbWrite &write);
 
   unsigned sweep_row_ = 0;
   bool staged_ = false;
@@ -379,6 +411,39 @@ int Unit::compare(const Ports &e, const Ports &s) {
          s.tage_data[t] & e.tage_mask[t]);
   }
   return errors;
+}
+
+// A slot-wide write is an insert into the window way, whose view is the newest record of the row
+// or else the snapshot entry
+int Unit::check_insert(const hc::Block &block, const hc::FlushRecord &record,
+                       const hc::BtbWrite &write) {
+  int written = -1;
+  for (unsigned i = 0; write.valid && i < 2; i++) {
+    if (write.mask == hc::field_mask(hc::slot_lsb(i), hc::kSlotWidth)) written = int(i);
+  }
+  if (written < 0) return 0;
+  const u128 *newest = recent_.btb(write.set, write.way);
+  if (!newest && !(block.snapshot.hit && block.snapshot.way == write.way)) {
+    return mismatch("insert way", "a way with a record or the snapshot hit way",
+                    std::to_string(write.way));
+  }
+  u128 view = newest ? *newest : block.snapshot.entry;
+  std::array<hc::Slot, 2> slots = {hc::get_slot(view, 0), hc::get_slot(view, 1)};
+  if (!slots[0].valid || !slots[1].valid) return 0;
+
+  unsigned expected = replaced_slot(block.start_pc, slots, record, true, true, true);
+  if (replaced_slot(block.start_pc, slots, record, false, true, true) != expected) {
+    events[kLoopKept]++;
+  }
+  if (replaced_slot(block.start_pc, slots, record, true, false, true) != expected) {
+    events[kLoopEndedBySlot]++;
+  }
+  if (replaced_slot(block.start_pc, slots, record, true, true, false) != expected) {
+    events[kLoopEndedByInsert]++;
+  }
+  if (unsigned(written) == expected) return 0;
+  return mismatch("slot replaced by the insert at offset " + std::to_string(record.offset),
+                  std::to_string(expected), std::to_string(written));
 }
 
 int Unit::step(const Retire &retire, bool age_enable, unsigned age_period, const Reads &reads,
@@ -628,6 +693,7 @@ int Unit::step(const Retire &retire, bool age_enable, unsigned age_period, const
     unsigned usealt_before = usealt[retire.tid];
     staged_packet_ = hc::train(block, outcome, recent_, lfsr_, usealt[retire.tid]);
     staged_ = true;
+    errors += check_insert(block, outcome.record, staged_packet_.btb);
     if (lfsr_ != lfsr_before) events[kLfsrStep]++;
     if (usealt[retire.tid] != usealt_before) events[kUseAltChange]++;
     unsigned cond = hc::retired_cond(block, outcome);
@@ -751,7 +817,12 @@ unsigned fold_for_index(const Context &context, unsigned table, unsigned index) 
           (context.tid << 9)) & 0x7FF;
 }
 
-uint64_t random_target(uint64_t pc) {
+// One target in four lies in the block's own window, mostly at or before the branch, so that
+// inserted conditionals become window loops
+uint64_t random_target(uint64_t pc, unsigned offset) {
+  if (rng.chance(25)) {
+    return hc::window_pc(pc, rng.chance(80) ? rng.below(offset + 1) : rng.below(16));
+  }
   uint64_t target = (pc & ~((uint64_t(1) << 21) - 1)) | ((rng.next() & 0xFFFFF) << 1);
   unsigned pick = rng.below(100);
   uint64_t region = uint64_t(1) << 21;
@@ -808,6 +879,11 @@ hc::Block predict(const Context &context) {
       slot.rvc = rng.chance(30);
       slot.delta = rng.chance(80) ? 0 : 1;
       slot.target_bits = uint32_t(rng.next() & 0xFFFFF);
+      if (rng.chance(25)) {
+        slot.delta = 0;
+        slot.target_bits = uint32_t(hc::window_pc(pc, rng.chance(80) ? rng.below(slot.offset + 1)
+                                                                     : rng.below(16)) >> 1) & 0xFFFFF;
+      }
       entry = hc::put_slot(entry, index, slot);
     }
     entry = hc::set_field(entry, hc::kTagLsb, hc::kTagWidth, hc::btb_tag(pc));
@@ -870,7 +946,7 @@ Retire make_retire(const Context &context) {
                                                      : start + rng.below(16 - start);
     unsigned type = rng.chance(55) ? hc::kCond : 1 + rng.below(5);
     bool taken = type != hc::kCond || rng.chance(60);
-    uint64_t pc = kind == hc::kMispredict ? (taken ? random_target(block.start_pc)
+    uint64_t pc = kind == hc::kMispredict ? (taken ? random_target(block.start_pc, offset)
                                                    : hc::window_pc(block.start_pc, offset) + 4)
                                           : hc::window_pc(block.start_pc, offset);
     if (kind != hc::kMispredict) {

@@ -232,6 +232,15 @@ loop: c.addi a0, -1; andi a2, a0, 1; c.beqz a2, skip; c.addi a1, 1
 skip: c.bnez a0, loop
 """
 
+# The two forward branches take turns, so each iteration misses on the one the BTB lacks while
+# the entry holds the other one and the backward branch, which must stay
+WINDOWLOOP = """
+start: addi a0, zero, 1000; .align 32
+loop: c.addi a0, -1; andi a2, a0, 1; c.beqz a2, even; c.addi a1, 1
+even: c.bnez a2, odd; c.addi a1, 2
+odd: c.bnez a0, loop
+"""
+
 # Two copies 16 KB apart. Address bit 14 flips index bit 9 as thread 1 does, so thread 0 in the
 # first copy and thread 1 in the second read the same tagged rows.
 TWIN_COPY = """
@@ -262,6 +271,7 @@ CASES = [
     ("alternate", "one-window loop with an alternating branch", ALTERNATE),
     ("twin0", "period-3 loop, first of two copies 16 KB apart", twin(0)),
     ("twin1", "period-3 loop, second of two copies 16 KB apart", twin(1)),
+    ("windowloop", "one-window loop whose two forward branches take turns missing the BTB", WINDOWLOOP),
     ("exit8", "loop exit 8 branches after the previous loop exit, outer count bits further back", EXIT8),
 ]
 
