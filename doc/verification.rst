@@ -124,7 +124,25 @@ inside the block's own window, mostly at or before the branch.
 ``upd_ref.cc`` classifies every insert beside two valid slots with a
 second implementation of the rule and fails on a different slot. It also
 counts the inserts where the rule, or one of its two exclusions, changed
-the slot, and a random run that reaches none of any of the three fails.
+the slot, and a random run fails when any of the three counts stays at
+zero.
+
+We ran the unit testbench and ``window_loop`` against copies of the model
+with the rule broken. Every listed run failed, both on the second
+implementation and on the comparison with the design. Before the random
+targets were added, the eight random runs passed with the rule dropped.
+
+===========================================  =====================================================
+Change to the model copy                     Failing runs
+===========================================  =====================================================
+Window-loop choice dropped (larger offset)   hc_upd ``window_loop``, random seeds 1 to 8, top-level
+                                             ``window_loop`` (cycle 1,080)
+Other-slot exclusion dropped                 hc_upd ``window_loop``, random seeds 1 to 8
+Inserted-branch exclusion dropped            hc_upd ``window_loop``, random seeds 1 to 8
+===========================================  =====================================================
+
+The program ``windowloop`` holds only conditional branches, so the
+top-level test does not reach either exclusion.
 
 Tests
 -----

@@ -1046,7 +1046,7 @@ module tb_hc_upd;
     end
   endtask
 
-  // Window loops: which slot a taken miss replaces when both slots are valid
+  // Window-loop inserts beside two valid slots
   int loop_case = 0;
 
   function automatic bit [47:0] loop_window();

@@ -232,8 +232,8 @@ loop: c.addi a0, -1; andi a2, a0, 1; c.beqz a2, skip; c.addi a1, 1
 skip: c.bnez a0, loop
 """
 
-# The two forward branches take turns, so each iteration misses on the one the BTB lacks while
-# the entry holds the other one and the backward branch, which must stay
+# The two forward branches take turns being taken, so each iteration misses on the one that the
+# entry lacks, and its insert meets the other one and the backward branch, which must stay
 WINDOWLOOP = """
 start: addi a0, zero, 1000; .align 32
 loop: c.addi a0, -1; andi a2, a0, 1; c.beqz a2, even; c.addi a1, 1
