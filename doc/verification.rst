@@ -127,10 +127,11 @@ counts the inserts where the rule, or one of its two exclusions, changed
 the slot, and a random run fails when any of the three counts stays at
 zero.
 
-We ran the unit testbench and ``window_loop`` against copies of the model
-with the rule broken. Every listed run failed, both on the second
-implementation and on the comparison with the design. Before the random
-targets were added, the eight random runs passed with the rule dropped.
+We ran the unit testbench and the top-level test ``window_loop`` against
+copies of the model with the rule broken. Every listed unit run failed
+both on the second implementation and on the comparison with the design.
+Before the random targets were added, the eight random runs passed with
+the rule dropped.
 
 ===========================================  =====================================================
 Change to the model copy                     Failing runs
@@ -142,7 +143,8 @@ Inserted-branch exclusion dropped            hc_upd ``window_loop``, random seed
 ===========================================  =====================================================
 
 The program ``windowloop`` holds only conditional branches, so the
-top-level test does not reach either exclusion.
+top-level test does not reach either exclusion. It passed with the
+other-slot exclusion dropped.
 
 Tests
 -----
