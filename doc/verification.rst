@@ -333,8 +333,11 @@ include wrong-path and killed blocks.
 Note that every table longer than the shortest one that can tell the
 exit can hold it too. The first of them that predicts the exit right
 keeps it, because the longest hit provides and a right prediction
-allocates nothing. On ``period10`` the allocation chains climb past T2
-to T3 (see the README, Known issues). ``exit8`` therefore puts the exit
+allocates nothing. On ``period10`` the allocation chains used to climb
+past T2 to T3, because a right new T2 entry overruled by the
+use-alternate counter still allocated above it. With the allocation
+exception of the specification (Training of the tagged tables) T2
+provides 789 slots there. ``exit8`` puts the exit
 of a loop 8 branches after the exit of a short loop before it, which T2
 sees and T1 does not, and places branches on bits 2 to 8 of the outer
 count just beyond T2's 11 bits. A longer table then sees a new history
