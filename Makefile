@@ -42,6 +42,8 @@ help:
 	@echo "make mutants one-line RTL faults against their tests, fails on a survivor not proved or waived"
 	@echo "make formal SymbiYosys proofs in formal/, fails on any failed, unknown or timed-out task"
 	@echo "make synth  ORFS synthesis on ASAP7 and slow-corner timing, report in build/syn/report.txt"
+	@echo "make gates  Icarus reset test of the synthesized netlist from unknown state, log in build/gates"
+	@echo "make pnr    gates, then ORFS place and route of every unit, summary in build/pnr/summary.txt"
 
 lint: $(FILELIST) $(MACRO_FILELIST)
 	$(call require,verilator)
@@ -122,3 +124,19 @@ synth:
 	$(call require,yosys)
 	$(call require,openroad)
 	bash syn/synth.sh
+
+# Gate level and layout
+# Both need FLOW_HOME and take hours. pnr runs the units one after another,
+# each with its own work folder under build/pnr, and HC_UNITS picks a subset.
+.PHONY: gates pnr
+gates:
+	$(call require,yosys)
+	$(call require,openroad)
+	$(call require,iverilog)
+	$(call require,vvp)
+	bash syn/gates.sh
+
+pnr: gates
+	$(call require,openroad)
+	$(call require,python3)
+	bash syn/pnr.sh
