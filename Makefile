@@ -128,6 +128,7 @@ synth:
 # Gate level and layout
 # Both need FLOW_HOME and take hours. pnr runs the units one after another,
 # each with its own work folder under build/pnr, and HC_UNITS picks a subset.
+# NUM_CORES sets the threads of each OpenROAD step.
 .PHONY: gates pnr
 gates:
 	$(call require,yosys)
@@ -136,7 +137,15 @@ gates:
 	$(call require,vvp)
 	bash syn/gates.sh
 
-pnr: gates
+# The units are laid out even when the gate-level test fails, and either
+# failure fails the target.
+pnr:
+	$(call require,yosys)
 	$(call require,openroad)
+	$(call require,iverilog)
+	$(call require,vvp)
 	$(call require,python3)
-	bash syn/pnr.sh
+	@status=0; \
+	bash syn/gates.sh || status=1; \
+	bash syn/pnr.sh || status=1; \
+	exit $$status

@@ -8,5 +8,36 @@ export DESIGN_NAME = $(HC_UNIT)
 export SDC_FILE = $(SYN_DIR)/pnr.sdc
 
 # Floorplan
-export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY ?= 0.60
+# hc_arb is small enough to route densely. The other units start at 30%,
+# because hc_regs at 40% left the router with thousands of violations after
+# two passes.
+ifeq ($(HC_UNIT),hc_arb)
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+else
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.50
+endif
+
+# Macro units
+# hc_btb and hc_tage each hold over 60 register-file macros. A 2 um halo left
+# channels too narrow for the clock buffers of the macro clock pins, so these
+# units get a 4 um halo and a larger core.
+ifneq ($(filter $(HC_UNIT),hc_btb hc_tage),)
+export CORE_UTILIZATION = 25
+export MACRO_PLACE_HALO = 4 4
+endif
+
+# Reduced sizes
+# hc_ghr is laid out with a 256-bit history buffer per thread, because at the
+# full 1,024 bits it synthesizes to over 100,000 cells. The five shorter
+# history lengths are kept and the two longer ones shortened to fit.
+ifeq ($(HC_UNIT),hc_ghr)
+export VERILOG_TOP_PARAMS = HIST_BITS 256 LEN_6 190 LEN_7 252
+endif
+
+# hc_ftq is laid out with 32 entries and 16 per thread, because at 64 entries
+# it synthesizes to just over 40,000 cells.
+ifeq ($(HC_UNIT),hc_ftq)
+export VERILOG_TOP_PARAMS = ENTRIES 32 IDX_W 5 THREAD_MAX 16 CNT_W 6
+endif

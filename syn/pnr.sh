@@ -38,7 +38,9 @@ for unit in $units; do
 
   [ $status -eq 0 ] && verdict=PASS || verdict=FAIL
   [ $status -eq 0 ] || failed=$((failed + 1))
-  printf "%s %-8s %s\n" "$verdict" "$unit" "$(echo "$result" | tr '\n' ' ')" | tee -a "$summary"
+  printf "%s %-8s %s\n" "$verdict" "$unit" "$(echo "$result" | tr '\n' ' ')" |
+    tee "$work.result" >>"$summary"
+  cat "$work.result"
 done
 
 echo "pnr: $failed of $(echo $units | wc -w) units failed" | tee -a "$summary"

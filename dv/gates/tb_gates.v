@@ -122,10 +122,11 @@ module tb_gates;
   integer cycle = 0;
   reg     out_of_reset = 1'b0;
 
+  // Only the first failures are printed, the rest are counted
   task fail;
     input [8*64-1:0] message;
     begin
-      $display("FAIL cycle %0d: %0s", cycle, message);
+      if (errors < 10) $display("FAIL cycle %0d: %0s", cycle, message);
       errors = errors + 1;
     end
   endtask
@@ -136,8 +137,10 @@ module tb_gates;
     #4;
     if (out_of_reset && (^control === 1'bx)) begin
       fail("control output unknown");
-      $display("  bpu_ready %b ft_valid %b apb_pready %b apb_pslverr %b", bpu_ready, ft_valid,
-               apb_pready, apb_pslverr);
+      if (errors <= 10) begin
+        $display("  bpu_ready %b ft_valid %b apb_pready %b apb_pslverr %b", bpu_ready, ft_valid,
+                 apb_pready, apb_pslverr);
+      end
     end
   end
 
@@ -209,6 +212,7 @@ module tb_gates;
     end
     if (read_data[0] !== 1'b0) fail("initialization sweep did not finish");
     $display("sweep done by cycle %0d", cycle);
+    $display("reset and sweep: %0d errors", errors);
 
     // Restart thread 0 and take its first blocks
     @(posedge clk);
@@ -242,7 +246,7 @@ module tb_gates;
       end
     end
     if (blocks == 0) fail("no fetch-target block after the restart");
-    $display("%0d fetch-target blocks", blocks);
+    $display("restart: %0d fetch-target blocks, %0d errors in all", blocks, errors);
 
     if (errors == 0) begin
       $display("PASS gate-level reset, %0d cycles", cycle);
