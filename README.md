@@ -72,7 +72,9 @@ On a clean clone with an empty `HOME`, `.ci/run` took 35 minutes on
 eight cores (about 190 CPU minutes in all, so roughly 95 minutes on two
 cores), of which `make mutants` took 21 minutes.
 `make synth` (synthesis and timing with the OpenROAD flow scripts in
-`$FLOW_HOME`) runs outside CI.
+`$FLOW_HOME`), `make gates` (a reset test of the synthesized netlist in
+Icarus) and `make pnr` (the gate-level test, then place and route of every
+unit) run outside CI and take hours.
 
 A test that fails and is listed in `dv/tests/known_failures.txt` is
 reported as a known failure with its reason and does not fail the run.
@@ -149,8 +151,69 @@ wires (`make synth`):
 
 These figures have no wire delay and an ideal clock, and the flow's
 pre-placement buffering was added to the nets that Yosys leaves
-unbuffered. They are not sign-off figures: `make pnr` does not exist yet.
+unbuffered. They are not sign-off figures. The routed figures below come
+from `make pnr`, which lays out one unit at a time.
 Synthesis took 39 minutes with three cores, most of it in ABC.
+
+### Gate-level reset test
+
+`make gates` simulates the netlist of `make synth` in Icarus with the
+platform's ASAP7 cell models (`*RVT*.v` and `empty.v` from
+`$FLOW_HOME/platforms/asap7/verilog/stdcell`) and the macro models of
+`rtl/hc_bpu_macros.f`. Nothing is initialized, so every flop and every RAM
+word starts unknown. The testbench (`dv/gates/tb_gates.v`) holds `rst_n`
+low for ten cycles with every input at zero. From the first cycle after
+reset it checks in every cycle that the control outputs `bpu_ready`,
+`ft_valid`, `apb_pready` and `apb_pslverr` are known. It reads `ID`,
+polls `STATUS` until the initialization sweep has ended, then restarts
+thread 0 and expects its first fetch-target block at the restart PC with a
+known payload.
+
+| Phase | Result |
+|---|---|
+| Reset, `bpu_ready` high 3 cycles after `rst_n` | every control output known |
+| `ID` read, sweep polled through `STATUS` | `ID` correct, sweep ended by cycle 1,037 |
+| Restart of thread 0 | fails: `ft_valid` unknown from cycle 1,048 (Known issue 12) |
+
+### Place and route
+
+The top level synthesizes to about 250,000 cells, six times the 40,000
+up to which a block is laid out whole, so `make pnr` lays out the units
+one at a time. Every unit is built from one
+configuration, `syn/pnr.mk` with the unit named by `HC_UNIT`, and one SDC,
+`syn/pnr.sdc`. The SDC has the 3,000 ps clock and on every other port a
+maximum delay of 600 ps and a minimum of 50 ps, in and out, counted from
+the clock at one of the unit's own flops. A unit's `rst_n` is the
+synchronized reset, so it gets recovery and removal checks like any other
+input. Two units pass 40,000 cells at full size and are laid out smaller:
+
+| Unit | Full size | Cells at full size | Laid out at |
+|---|---|---|---|
+| hc_ghr | 1,024-bit history per thread, lengths up to 640 | 103,231 | 256-bit history, lengths 5, 11, 25, 57, 127, 190 and 252 |
+| hc_ftq | 64 entries, 32 per thread | 41,570 | 32 entries, 16 per thread (39,506 cells) |
+
+hc_ras also synthesizes to 46,572 cells, but it has no size parameters
+yet. `syn/check_pnr.py` reads the routed report of a unit and the router's
+DRC report, and fails the unit on any unrouted net, any violation left by
+the detailed router, negative setup or hold slack at the slow (WC) or fast
+(BC) corner, or a report that is missing or cannot be parsed. Timing is
+taken from the routed design with extracted parasitics and a propagated
+clock. `build/pnr/summary.txt` collects the verdicts.
+
+Routed units, measured by `syn/pnr.sh` (the unit half of `make pnr`)
+with `HC_UNITS` naming the unit and `NUM_CORES=1`. Cells are logic cells
+without fillers, tap cells and decaps, and slack is in ps. hc_arb took
+27 minutes.
+
+| Unit | Cells | Area (um²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Result |
+|---|---|---|---|---|---|---|---|---|
+| hc_arb | 2,243 | 275 | +458.2 | +43.5 | +1,177.0 | +35.8 | 0 | pass |
+
+The other seven units have no routed result yet (Known issue 4).
+
+A path between two units is checked here only as two halves against the
+port budgets, so the unit results do not cover the paths that cross units.
+`make synth` times those at the top level, without wires.
 
 ## Verification
 
@@ -206,11 +269,21 @@ a weakness that a test, review or probe found, with its reason.
    conditional to BTB slot thrash (two slots for windows of up to six
    branches) and mispredicts all 2,532 it sees, so the ratio of 0.54
    there says little about the tagged tables.
-4. `make pnr` and the gate-level check of the synthesized netlist from X
-   in Icarus do not exist yet. The `make synth` figures have no wire delay
-   and an ideal clock, so they are not sign-off figures. At 245,000 cells
-   the design is far past the size that lays out whole, so `make pnr`
-   will have to run unit by unit or at reduced sizes.
+4. `make pnr` fails, because only hc_arb has been laid out to the end
+   and the gate-level test fails (Known issue 12). The other units
+   synthesize with the pnr configuration (hc_regs 10,706 cells, hc_btb
+   8,100 cells and 64 macros, hc_tage 8,464 cells and 60 macros, hc_upd
+   31,705 cells, and at the reduced sizes hc_ghr 35,890 and hc_ftq
+   39,506, where the FTQ payload RAM falls under the macro limit and
+   becomes flops), but none has been run to the end with the final
+   configuration. hc_tage first failed in clock tree synthesis with a
+   2 um macro halo (no room for the clock buffers at the macro clock
+   pins), then in hold repair while the port delays counted from the
+   ideal clock. With the 4 um halo and the port delays of `syn/pnr.sdc`
+   it passes clock tree synthesis with its hold repaired. hc_regs at 40%
+   utilization left 4,751 router violations after the first pass, so the
+   units now start at 30%. hc_ras synthesizes to 46,572 cells and has no
+   size parameters, so it needs one (stack depth) or a whole-unit run.
 5. A BTB entry holds two branch slots per 32-byte window. Windows with
    more branches (in `calls` and `ackermann`) keep evicting each other's
    slots, which is most of the return mispredictions of ackermann.
@@ -236,3 +309,24 @@ a weakness that a test, review or probe found, with its reason.
     while a packet computed from the old record is still in the write
     buffer, so that packet's useful write can set the bit again. The
     specification allows it and the model follows it.
+12. The gate-level reset test fails after the restart: `ft_valid` is
+    unknown from cycle 1,048. Reset itself is clean. hc_upd_tage marks a
+    tagged write valid when the entry after training differs from the one
+    before (`changed | final_alloc`), without `train_valid_u2`. Before the
+    first retire the snapshot RAM output is unknown, so in simulation the
+    compare is unknown too, and the unknown `tage_valid_u3` reaches the
+    write buffer pointers in the first cycles after reset. The sweep hides
+    the unknown write enables until it ends, and after that every table
+    takes unknown writes. In silicon the RAM holds some value, the entry
+    passes through untrained and no write is made, which the RTL tests
+    (random RAM contents, every table write compared with the model)
+    agree with. Qualifying the write valid with `train_valid_u2` in
+    hc_upd_tage would let the test pass.
+13. No top-level test runs on the netlist. The testbench compares the
+    model at observation points that it reads by hierarchical name
+    (`u_bpu.mon_*`), and the flow's synthesis (`opt_clean -purge`) keeps
+    only the tagged-table port nets among them. Verilator 5.052 does
+    compile and simulate the platform's cell models, flops included. A
+    netlist that keeps the `mon_*` nets (a keep attribute set through the
+    flow's `SYNTH_CANONICALIZE_TCL`) would allow the `bringup` test,
+    built without the bound checkers, which cannot bind to a flat netlist.
