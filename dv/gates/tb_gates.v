@@ -116,11 +116,11 @@ module tb_gates;
   // Control outputs
   // Payload ports are checked only while ft_valid or an APB access says
   // they carry something.
-  wire [3:0] control = {bpu_ready, ft_valid, apb_pready, apb_pslverr};
+  wire    [3:0] control = {bpu_ready, ft_valid, apb_pready, apb_pslverr};
 
-  integer errors = 0;
-  integer cycle = 0;
-  reg     out_of_reset = 1'b0;
+  integer       errors = 0;
+  integer       cycle = 0;
+  reg           out_of_reset = 1'b0;
 
   // Only the first failures are printed, the rest are counted
   task fail;
