@@ -280,9 +280,13 @@ a weakness that a test, review or probe found, with its reason.
    2 um macro halo (no room for the clock buffers at the macro clock
    pins), then in hold repair while the port delays counted from the
    ideal clock. With the 4 um halo and the port delays of `syn/pnr.sdc`
-   it passes clock tree synthesis with its hold repaired. hc_regs at 40%
-   utilization left 4,751 router violations after the first pass, so the
-   units now start at 30%. hc_ras synthesizes to 46,572 cells and has no
+   it passes clock tree synthesis with its hold repaired. After global
+   routing (estimated wires, not a routed result) hc_tage showed +618 ps
+   worst setup slack and 14 hold endpoints still failing, the worst a
+   removal check of `rst_n` at the fast corner (-17 ps), which hold repair
+   does not touch, and hc_regs +856 ps with no hold violation. hc_regs at
+   40% utilization left 4,751 router violations after the first pass, so
+   the units now start at 30%. hc_ras synthesizes to 46,572 cells and has no
    size parameters, so it needs one (stack depth) or a whole-unit run.
 5. A BTB entry holds two branch slots per 32-byte window. Windows with
    more branches (in `calls` and `ackermann`) keep evicting each other's
