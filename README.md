@@ -283,8 +283,8 @@ a weakness that a test, review or probe found, with its reason.
    it passes clock tree synthesis with its hold repaired. After global
    routing (estimated wires, not a routed result) hc_tage showed +618 ps
    worst setup slack and 14 hold endpoints still failing, the worst a
-   removal check of `rst_n` at the fast corner (-17 ps), which hold repair
-   does not touch, and hc_regs +856 ps with no hold violation. hc_regs at
+   removal check of `rst_n` at the fast corner (-17 ps) that the hold
+   repair left in place, and hc_regs +856 ps with no hold violation. hc_regs at
    40% utilization left 4,751 router violations after the first pass, so
    the units now start at 30%. hc_ras synthesizes to 46,572 cells and has no
    size parameters, so it needs one (stack depth) or a whole-unit run.
