@@ -8,8 +8,8 @@ export DESIGN_NAME = $(HC_UNIT)
 export SDC_FILE = $(SYN_DIR)/pnr.sdc
 
 # Floorplan
-# hc_arb is small enough to route densely. The other units start at 30%,
-# because hc_regs at 40% left 4,751 violations after the router's first pass.
+# hc_arb is small enough to route densely. The other units start at 30% and
+# a lower placement density to leave the router room.
 ifeq ($(HC_UNIT),hc_arb)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60

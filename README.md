@@ -284,10 +284,12 @@ a weakness that a test, review or probe found, with its reason.
    routing (estimated wires, not a routed result) hc_tage showed +618 ps
    worst setup slack and 14 hold endpoints still failing, the worst a
    removal check of `rst_n` at the fast corner (-17 ps) that the hold
-   repair left in place, and hc_regs +856 ps with no hold violation. hc_regs at
-   40% utilization left 4,751 router violations after the first pass, so
-   the units now start at 30%. hc_ras synthesizes to 46,572 cells and has no
-   size parameters, so it needs one (stack depth) or a whole-unit run.
+   repair left in place, and hc_regs +856 ps with no hold violation. The
+   detailed router left 4,661 violations in hc_regs after its first pass
+   (4,751 at 40% utilization). hc_arb went from 708 to none in four
+   passes, so the first count alone says little. hc_ras synthesizes to
+   46,572 cells and has no size parameters, so it needs one (stack depth)
+   or a whole-unit run.
 5. A BTB entry holds two branch slots per 32-byte window. Windows with
    more branches (in `calls` and `ackermann`) keep evicting each other's
    slots, which is most of the return mispredictions of ackermann.
