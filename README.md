@@ -286,8 +286,8 @@ a weakness that a test, review or probe found, with its reason.
    removal check of `rst_n` at the fast corner (-17 ps) that the hold
    repair left in place, and hc_regs +856 ps with no hold violation. The
    detailed router left 4,661 violations in hc_regs after its first pass
-   (4,751 at 40% utilization). hc_arb went from 708 to none in four
-   passes, so the first count alone says little. hc_ras synthesizes to
+   (4,751 at 40% utilization). hc_arb went from 708 after the first pass
+   to none after the fifth, so the first count alone says little. hc_ras synthesizes to
    46,572 cells and has no size parameters, so it needs one (stack depth)
    or a whole-unit run.
 5. A BTB entry holds two branch slots per 32-byte window. Windows with
