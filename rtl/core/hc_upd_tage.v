@@ -179,7 +179,9 @@ module hc_upd_tage (
         {HC_TAGE_CTR_W{ctr0_moved}}
       };
 
-      assign tage_wr_valid_u2[index] = changed | final_alloc[index];
+      // Gated by the train valid so that a snapshot read that was never
+      // written cannot make the write valid unknown in gate-level runs
+      assign tage_wr_valid_u2[index] = train_valid_u2 & (changed | final_alloc[index]);
       assign tage_wr_mask_u2[index*ENTRY_W+:ENTRY_W] = final_alloc[index] ? {ENTRY_W{1'b1}}
                                                      : ~changed ? {ENTRY_W{1'b0}}
                                                      : field_mask;
