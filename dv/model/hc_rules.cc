@@ -34,6 +34,19 @@ unsigned window_slots(u128 entry, unsigned start, std::array<unsigned, 2> &phys)
   return count;
 }
 
+// A conditional slot that branches back into its own window at or before itself, with no
+// always-taken branch of the view or of the insertion in between. Its next iteration is
+// predicted before a retired re-insertion reaches the BTB, so it is kept.
+bool window_loop(uint64_t start_pc, const Slot &slot, const Slot &other, const FlushRecord &record) {
+  if (!slot.valid || slot.type != kCond) return false;
+  uint64_t target = rebuild_target(start_pc, slot);
+  if ((target >> 5) != (start_pc >> 5) || pc_offset(target) > slot.offset) return false;
+
+  auto in_body = [&](unsigned offset) { return offset >= pc_offset(target) && offset < slot.offset; };
+  if (other.valid && other.type != kCond && in_body(other.offset)) return false;
+  return record.type == kCond || !in_body(record.offset);
+}
+
 // Cuts the block at the first taken window slot
 void shape_block(Block &block, const std::array<bool, 2> &taken) {
   block.slots = 0;
@@ -575,10 +588,14 @@ Packet train(const Block &block, const Outcome &outcome, const RecentRows &recen
     if (window_way >= 0) {
       Slot first = get_slot(view[window_way], 0);
       Slot second = get_slot(view[window_way], 1);
+      bool first_loop = window_loop(block.start_pc, first, second, record);
+      bool second_loop = window_loop(block.start_pc, second, first, record);
       if (!first.valid) {
         new_slot = 0;
       } else if (!second.valid) {
         new_slot = 1;
+      } else if (first_loop != second_loop) {
+        new_slot = first_loop ? 1 : 0;
       } else {
         new_slot = first.offset > second.offset ? 0 : 1;
       }
@@ -633,8 +650,10 @@ Packet train(const Block &block, const Outcome &outcome, const RecentRows &recen
       }
     }
 
-    // Allocation above the provider
-    if (tage.final_taken[i] == taken || provider >= kTageTables) continue;
+    // Allocation above the provider. A new provider that was right lost only through the
+    // use-alternate counter, and a longer entry would not have helped, so none is tried.
+    bool alternate_only = tage.provider_new[i] && tage.provider_taken[i] == taken;
+    if (tage.final_taken[i] == taken || provider >= kTageTables || alternate_only) continue;
     attempt = true;
     std::array<unsigned, kTageTables> candidate{};
     unsigned candidates = 0;
