@@ -1863,6 +1863,38 @@ void test_baseline(const std::string &directory) {
   EXPECT(!read_trace(name + "_broken.btr", trace, error));
 }
 
+// Three taken conditionals in one window, run by the immediate-update baseline.
+// From the second pass on, the slot of 0x1010c is written when it misses and is
+// the larger offset when 0x10118 misses in the very next block, so the two evict
+// each other on every pass while 0x10100 keeps slot 0. Nine history bits keep bit
+// 11 of every tag from the PC, so no tagged entry hits.
+void test_baseline_thrash(const std::string &directory) {
+  std::string name = directory + "/tiny_thrash";
+  {
+    std::ofstream trace(name + ".btr");
+    trace << "# hand-written window with three branches\nstart 10100\n";
+    for (int pass = 0; pass < 3; pass++) {
+      trace << "10100 0 0 1 10108 1\n1010c 0 0 1 10114 2\n10118 0 0 1 10120 2\n";
+      if (pass < 2) trace << "10120 1 0 1 10100 1\n";
+    }
+    trace << "end 10120 1\n";
+    std::ofstream image(name + ".img");
+    image << "// hand-written window\n// base 10000\n// halfwords 160\n";
+    for (int word = 0; word < 80; word++) image << "0013\n0000\n";
+  }
+
+  Trace trace;
+  Image image;
+  BaselineResult result;
+  std::string error;
+  bool read = read_trace(name + ".btr", trace, error) && read_image(name + ".img", image, error);
+  EXPECT(read);
+  if (!read) return;
+  EXPECT(run_baseline(trace, image, result, error));
+  EXPECT(result.instructions == 18 && result.cond_branches == 9 && result.blocks == 11);
+  EXPECT(result.stats.cond == 9 && result.stats.mispredicted == 7);
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1899,6 +1931,7 @@ int main(int argc, char **argv) {
       {"model_write_wait", test_model_write_wait},
       {"dpi", test_dpi},
       {"baseline", [&directory] { test_baseline(directory); }},
+      {"baseline_thrash", [&directory] { test_baseline_thrash(directory); }},
   };
 
   int passed = 0;
