@@ -251,7 +251,7 @@ train-once invariants. The test list and the cover points are in
 | Check | Result | Measured by |
 |---|---|---|
 | Top-level tests, bit-exact against the model | 98 passed, 2 known failures (Known issue 1) | `dv/run_tests.sh`, part of `make test` |
-| Unit tests (hc_ghr, hc_ftq, hc_upd, hc_upd_tage) and model self-test | 12, 15, 22, 20 and 33 passed | `make test` |
+| Unit tests (hc_ghr, hc_ftq, hc_upd, hc_upd_tage) and model self-test | 12, 15, 22, 20 and 34 passed | `make test` |
 | RTL line and branch coverage over the top-level tests | 822 of 822 lines, 427 of 428 branches, every cover point hit | `make coverage` |
 | Formal proofs (arbiter, write buffer and wait bound, history and folds at a 32-bit buffer, return stacks, FTQ at eight entries) | unbounded, k-induction | `make formal` |
 | Mutants (38 deliberate one-line faults) | 28 killed, 8 proved equivalent, 2 waived | `make mutants` |
