@@ -244,7 +244,7 @@ Results
 -------
 
 The last run of the whole table (``make mutants`` inside ``make ci``)
-took 17 min 55 s with eight jobs on an eight-core machine. Each proof
+took 17 min 0 s with eight jobs on an eight-core machine. Each proof
 with its refuting run took one to two minutes, on top of the row's
 test.
 

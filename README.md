@@ -71,9 +71,9 @@ unit testbenches of hc_ghr, hc_ftq, hc_upd and hc_upd_tage, and the
 top-level tests) side by side with `make formal` (SymbiYosys), then
 `make coverage` and `make mutants`. Every step uses one job per core
 (`JOBS`, `MUTANT_JOBS`). CI calls it through `.ci/run`.
-On a clean clone with an empty `HOME`, `.ci/run` took 32 minutes on
-eight cores while another job kept three of them busy, and `make mutants`
-took 18 of those minutes. It has not been timed on two cores. An earlier
+On a clean clone with an empty `HOME`, `.ci/run` took 28 minutes on
+eight cores, and `make mutants` took 17 of those minutes. It has not been
+timed on two cores. An earlier
 run used about 190 CPU minutes in all, which is roughly 95 minutes on
 two cores.
 `make synth` (synthesis and timing with the OpenROAD flow scripts in
