@@ -4,6 +4,8 @@
 import re
 import sys
 
+from check_report import split_sections
+
 NUMBER = r"(-?\d+(?:\.\d+)?(?:e[+-]?\d+)?)"
 CORNERS = ["WC", "BC"]
 
@@ -21,21 +23,6 @@ CORNER_KEYS = [
 
 # OpenSTA prints a huge slack when a corner has no constrained path at all
 NO_PATH_SLACK = 1e29
-
-
-def split_sections(text):
-    sections = {}
-    name = None
-    for line in text.splitlines():
-        header = re.match(r"^\[(\S+)\]\s*$", line)
-        if header:
-            name = header.group(1)
-            if name in sections:
-                raise ValueError(f"section [{name}] appears twice")
-            sections[name] = []
-        elif name is not None:
-            sections[name].append(line)
-    return sections
 
 
 def parse_values(name, lines, keys):
