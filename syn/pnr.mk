@@ -18,6 +18,15 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.50
 endif
 
+# Hold repair
+# The flow repairs hold after clock tree synthesis and again after global
+# routing, both times on estimated parasitics. The extracted parasitics of
+# the routed design move fast-corner hold and removal slack by a few tens of
+# ps, so repair aims at 20 ps of hold slack instead of zero. This is what
+# leaves the removal checks of rst_n, a port with thousands of flops on it,
+# positive after routing at the fast corner.
+export HOLD_SLACK_MARGIN = 20
+
 # Macro units
 # hc_btb and hc_tage each hold over 60 register-file macros. A 2 um halo left
 # channels too narrow for the clock buffers of the macro clock pins, so these
