@@ -49,3 +49,10 @@ endif
 ifeq ($(HC_UNIT),hc_ftq)
 export VERILOG_TOP_PARAMS = ENTRIES 32 IDX_W 5 THREAD_MAX 16 CNT_W 6
 endif
+
+# hc_ras is laid out with eight entries per thread, because at 16 it
+# synthesizes to about 46,000 cells, nearly all of them the stack flops and
+# their write and read muxes.
+ifeq ($(HC_UNIT),hc_ras)
+export VERILOG_TOP_PARAMS = PTR_W 3
+endif

@@ -7,7 +7,9 @@
 // pushes on a taken call and pops on a taken return. A flush being processed,
 // or a TAGE override in s3, restores the checkpointed pointer and top instead
 // and then applies the flushed branch or the final block's call or return.
-module hc_ras (
+module hc_ras #(
+    parameter integer PTR_W = 4
+) (
     input wire clk,
     input wire rst_n,
 
@@ -21,71 +23,73 @@ module hc_ras (
     input wire [ 1:0] slot_taken_s1,
 
     // pre-block state of the s1 thread, for the target and the checkpoint
-    output wire [ 3:0] ras_ptr_s1,
+    output wire [PTR_W-1:0] ras_ptr_s1,
     output wire [47:1] ras_top_s1,
 
     // flush repair
-    input wire        repair_valid,
-    input wire [ 1:0] repair_tid,
-    input wire [ 1:0] repair_kind,
-    input wire [ 3:0] repair_offset,
-    input wire [ 2:0] repair_type,
-    input wire        repair_rvc,
-    input wire        repair_taken,
-    input wire [47:5] repair_start_pc,
-    input wire [ 3:0] repair_ras_ptr,
-    input wire [47:1] repair_ras_top,
+    input wire             repair_valid,
+    input wire [      1:0] repair_tid,
+    input wire [      1:0] repair_kind,
+    input wire [      3:0] repair_offset,
+    input wire [      2:0] repair_type,
+    input wire             repair_rvc,
+    input wire             repair_taken,
+    input wire [     47:5] repair_start_pc,
+    input wire [PTR_W-1:0] repair_ras_ptr,
+    input wire [     47:1] repair_ras_top,
 
     // TAGE override, with the final block and its checkpoint
-    input wire        ovr_valid_s3,
-    input wire [ 1:0] ovr_tid_s3,
-    input wire [47:5] ovr_pc_s3,
-    input wire [ 3:0] ovr_end_offset_s3,
-    input wire [ 5:0] ovr_slot_type_s3,
-    input wire [ 1:0] ovr_slot_rvc_s3,
-    input wire [ 1:0] ovr_slot_taken_s3,
-    input wire [ 3:0] ovr_ras_ptr_s3,
-    input wire [47:1] ovr_ras_top_s3
+    input wire             ovr_valid_s3,
+    input wire [      1:0] ovr_tid_s3,
+    input wire [     47:5] ovr_pc_s3,
+    input wire [      3:0] ovr_end_offset_s3,
+    input wire [      5:0] ovr_slot_type_s3,
+    input wire [      1:0] ovr_slot_rvc_s3,
+    input wire [      1:0] ovr_slot_taken_s3,
+    input wire [PTR_W-1:0] ovr_ras_ptr_s3,
+    input wire [     47:1] ovr_ras_top_s3
 );
 
   `include "hc_params.vh"
 
   localparam integer PcWidth = HC_VADDR_W - 1;
   localparam integer WindowWidth = HC_VADDR_W - HC_WINDOW_LSB;
-  localparam integer StackEntries = HC_THREADS * HC_RAS_DEPTH;
+  localparam integer Depth = 1 << PTR_W;
+  localparam [PTR_W-1:0] PtrOne = {{(PTR_W - 1) {1'b0}}, 1'b1};
+  localparam integer StackEntries = HC_THREADS * Depth;
 
-  wire [HC_RAS_PTR_W-1:0] ptr             [  0:HC_THREADS-1];
-  wire [     PcWidth-1:0] top             [  0:HC_THREADS-1];
-  wire [     PcWidth-1:0] entry_value     [0:StackEntries-1];
+  wire [    PTR_W-1:0] ptr             [  0:HC_THREADS-1];
+  wire [  PcWidth-1:0] top             [  0:HC_THREADS-1];
+  wire [  PcWidth-1:0] entry_value     [0:StackEntries-1];
 
-  wire [   HC_TYPE_W-1:0] taken_type_s1;
-  wire                    taken_rvc_s1;
-  wire                    push_s1;
-  wire                    pop_s1;
-  wire [             4:0] call_low_s1;
-  wire [            47:5] next_window_s1;
-  wire [            47:1] call_return_s1;
-  wire [HC_RAS_PTR_W-1:0] push_ptr_s1;
-  wire [HC_RAS_PTR_W-1:0] pop_ptr_s1;
-  wire [            47:1] below_s1;
+  wire [HC_TYPE_W-1:0] taken_type_s1;
+  wire                 taken_rvc_s1;
+  wire                 push_s1;
+  wire                 pop_s1;
+  wire [          4:0] call_low_s1;
+  wire [         47:5] next_window_s1;
+  wire [         47:1] call_return_s1;
+  wire [    PTR_W-1:0] push_ptr_s1;
+  wire [    PTR_W-1:0] pop_ptr_s1;
+  wire [         47:1] below_s1;
 
-  wire                    repair_restart;
-  wire                    repair_branch;
-  wire                    repair_push;
-  wire [            47:1] repair_return;
-  wire [HC_RAS_PTR_W-1:0] repair_push_ptr;
-  wire [HC_RAS_PTR_W-1:0] repair_pop_ptr;
-  wire [            47:1] repair_below;
-  wire [HC_RAS_PTR_W-1:0] repair_ptr_next;
-  wire [            47:1] repair_top_next;
+  wire                 repair_restart;
+  wire                 repair_branch;
+  wire                 repair_push;
+  wire [         47:1] repair_return;
+  wire [    PTR_W-1:0] repair_push_ptr;
+  wire [    PTR_W-1:0] repair_pop_ptr;
+  wire [         47:1] repair_below;
+  wire [    PTR_W-1:0] repair_ptr_next;
+  wire [         47:1] repair_top_next;
 
-  wire                    ovr_push;
-  wire [            47:1] ovr_return;
-  wire [HC_RAS_PTR_W-1:0] ovr_push_ptr;
-  wire [HC_RAS_PTR_W-1:0] ovr_pop_ptr;
-  wire [            47:1] ovr_below;
-  wire [HC_RAS_PTR_W-1:0] ovr_ptr_next;
-  wire [            47:1] ovr_top_next;
+  wire                 ovr_push;
+  wire [         47:1] ovr_return;
+  wire [    PTR_W-1:0] ovr_push_ptr;
+  wire [    PTR_W-1:0] ovr_pop_ptr;
+  wire [         47:1] ovr_below;
+  wire [    PTR_W-1:0] ovr_ptr_next;
+  wire [         47:1] ovr_top_next;
 
   // s1 operation
   // Calls and returns are always taken, so the taken slot is the block's last.
@@ -105,8 +109,8 @@ module hc_ras (
   // s1 thread state
   assign ras_ptr_s1 = ptr[tid_s1];
   assign ras_top_s1 = top[tid_s1];
-  assign push_ptr_s1 = ras_ptr_s1 + 4'd1;
-  assign pop_ptr_s1 = ras_ptr_s1 - 4'd1;
+  assign push_ptr_s1 = ras_ptr_s1 + PtrOne;
+  assign pop_ptr_s1 = ras_ptr_s1 - PtrOne;
   assign below_s1 = entry_value[{tid_s1, pop_ptr_s1}];
 
   // Repair restore
@@ -116,7 +120,9 @@ module hc_ras (
   assign repair_branch = (repair_kind == HC_FLUSH_MISPREDICT) && repair_taken;
   assign repair_below = entry_value[{repair_tid, repair_pop_ptr}];
 
-  hc_ras_restore u_repair_restore (
+  hc_ras_restore #(
+      .PTR_W(PTR_W)
+  ) u_repair_restore (
       .slot_type     ({2{repair_type}}),
       .slot_rvc      ({2{repair_rvc}}),
       .slot_taken    ({1'b0, repair_branch}),
@@ -138,7 +144,9 @@ module hc_ras (
   // operation is the s1 one, applied on top of the restored pointer.
   assign ovr_below = entry_value[{ovr_tid_s3, ovr_pop_ptr}];
 
-  hc_ras_restore u_ovr_restore (
+  hc_ras_restore #(
+      .PTR_W(PTR_W)
+  ) u_ovr_restore (
       .slot_type     (ovr_slot_type_s3),
       .slot_rvc      (ovr_slot_rvc_s3),
       .slot_taken    (ovr_slot_taken_s3),
@@ -160,20 +168,20 @@ module hc_ras (
   genvar e;
   generate
     for (t = 0; t < HC_THREADS; t = t + 1) begin : g_thread
-      reg  [HC_RAS_PTR_W-1:0] ptr_reg;
-      reg  [     PcWidth-1:0] top_reg;
+      reg  [  PTR_W-1:0] ptr_reg;
+      reg  [PcWidth-1:0] top_reg;
 
-      wire                    repair_hit = repair_valid && (repair_tid == t);
-      wire                    clear = repair_hit && repair_restart;
-      wire                    ovr_hit = ovr_valid_s3 && (ovr_tid_s3 == t) && !repair_hit;
-      wire                    s1_hit = (tid_s1 == t) && !repair_hit && !ovr_hit;
+      wire               repair_hit = repair_valid && (repair_tid == t);
+      wire               clear = repair_hit && repair_restart;
+      wire               ovr_hit = ovr_valid_s3 && (ovr_tid_s3 == t) && !repair_hit;
+      wire               s1_hit = (tid_s1 == t) && !repair_hit && !ovr_hit;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          ptr_reg <= {HC_RAS_PTR_W{1'b0}};
+          ptr_reg <= {PTR_W{1'b0}};
           top_reg <= {PcWidth{1'b0}};
         end else if (clear) begin
-          ptr_reg <= {HC_RAS_PTR_W{1'b0}};
+          ptr_reg <= {PTR_W{1'b0}};
           top_reg <= {PcWidth{1'b0}};
         end else if (repair_hit) begin
           ptr_reg <= repair_ptr_next;
@@ -196,7 +204,7 @@ module hc_ras (
       // Entries
       // A restore that pushes writes two entries, the checkpointed top at the
       // restored pointer and the return address just above it.
-      for (e = 0; e < HC_RAS_DEPTH; e = e + 1) begin : g_entry
+      for (e = 0; e < Depth; e = e + 1) begin : g_entry
         reg  [PcWidth-1:0] value;
 
         wire               top_write = repair_hit && (repair_ras_ptr == e);
@@ -223,7 +231,7 @@ module hc_ras (
           end
         end
 
-        assign entry_value[HC_RAS_DEPTH*t+e] = value;
+        assign entry_value[Depth*t+e] = value;
       end
     end
   endgenerate

@@ -1,5 +1,7 @@
 // Return-stack pointer and top after a restore from a block checkpoint
-module hc_ras_restore (
+module hc_ras_restore #(
+    parameter integer PTR_W = 4
+) (
     input wire [ 5:0] slot_type,
     input wire [ 1:0] slot_rvc,
     input wire [ 1:0] slot_taken,
@@ -7,21 +9,22 @@ module hc_ras_restore (
     input wire [ 3:0] end_offset,
 
     // checkpoint, and the entry just below its pointer
-    input wire [ 3:0] ras_ptr,
+    input wire [PTR_W-1:0] ras_ptr,
     input wire [47:1] ras_top,
     input wire [47:1] below,
 
-    output wire        push,
-    output wire [47:1] return_address,
-    output wire [ 3:0] push_ptr,
-    output wire [ 3:0] pop_ptr,
-    output wire [ 3:0] ptr_next,
-    output wire [47:1] top_next
+    output wire             push,
+    output wire [     47:1] return_address,
+    output wire [PTR_W-1:0] push_ptr,
+    output wire [PTR_W-1:0] pop_ptr,
+    output wire [PTR_W-1:0] ptr_next,
+    output wire [     47:1] top_next
 );
 
   `include "hc_params.vh"
 
   localparam integer WindowWidth = HC_VADDR_W - HC_WINDOW_LSB;
+  localparam [PTR_W-1:0] PtrOne = {{(PTR_W - 1) {1'b0}}, 1'b1};
 
   wire                 taken;
   wire [HC_TYPE_W-1:0] taken_type;
@@ -44,8 +47,8 @@ module hc_ras_restore (
   };
 
   // Pointer and top
-  assign push_ptr = ras_ptr + 4'd1;
-  assign pop_ptr = ras_ptr - 4'd1;
+  assign push_ptr = ras_ptr + PtrOne;
+  assign pop_ptr = ras_ptr - PtrOne;
   assign ptr_next = push ? push_ptr : pop ? pop_ptr : ras_ptr;
   assign top_next = push ? return_address : pop ? below : ras_top;
 
