@@ -1,13 +1,14 @@
 #!/usr/bin/env bash
-# Build and run the hc_upd_tage unit testbench on fixed seeds
+# Build and run the hc_upd_tage unit testbench against the model's training rules
 set -u
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 build=${BUILD_DIR:-$root/build/unit/updt}
 mkdir -p "$build"
 
-tests="quiet provider provider_gone useful usealt allocate decay two_slots tage_off top_provider new_provider qualify"
-seeds="1 2 3 4 5 6 7 8"
+tests=${UPDT_TESTS:-"provider skip usealt allocate exception decay masks two_slots qualify"}
+seeds=${UPDT_SEEDS:-"1 2 3 4 5 6 7 8"}
+count=${UPDT_COUNT:-20000}
 passed=0
 failed=0
 
@@ -17,17 +18,16 @@ if ! command -v verilator >/dev/null; then
   exit 1
 fi
 
-# The RTL is linted with -Wall by make lint. The testbench packs fields with
-# implicit integer widths, so lint and style warnings are off for this build.
-# The C++ is built without optimization because its compile takes minutes at
-# -Os while every run takes under a second.
+# The RTL is linted with -Wall by make lint, and the testbench packs fields
+# with implicit integer widths, so lint and style warnings are off here.
 if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
+    -CFLAGS "-std=c++17 -I$root/dv/model" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
     -I"$root/rtl/include" --top-module tb_hc_upd_tage -Mdir "$build/obj" -o tb_hc_upd_tage \
     "$root/rtl/core/hc_upd_tage_slot.v" "$root/rtl/core/hc_upd_tage.v" \
-    "$root/dv/unit/updt/tb_hc_upd_tage.sv" > "$build/build.log" 2>&1; then
-  tail -n 30 "$build/build.log"
-  echo "build failed"
+    "$root/dv/unit/updt/tb_hc_upd_tage.sv" "$root/dv/unit/updt/updt_ref.cc" \
+    "$root/dv/model/hc_rules.cc" > "$build/build.log" 2>&1; then
+  grep -m 20 -E "%Error|error:" "$build/build.log"
+  echo "build failed, see $build/build.log"
   echo "0 passed, 1 failed"
   exit 1
 fi
@@ -52,7 +52,7 @@ for test in $tests; do
   run "$test" "$build/$test.log" +test="$test"
 done
 for seed in $seeds; do
-  run "random seed $seed" "$build/random_$seed.log" +test=random +seed="$seed" +count=20000
+  run "random seed $seed" "$build/random_$seed.log" +test=random +seed="$seed" +count="$count"
 done
 
 echo "$passed passed, $failed failed"
