@@ -260,4 +260,4 @@ Test names are those of ``dv/run_tests.sh``.
        new and its direction equals the outcome, the usual TAGE rule
        (specification, Training of the tagged tables).
      - ``provider_t2`` (T2 provides 789 slots), the hc_upd_tage unit test
-       ``new_provider``, the model self-test ``tage_new_provider``
+       ``exception``, the model self-test ``tage_new_provider``

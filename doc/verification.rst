@@ -104,9 +104,9 @@ model written from the specification in SystemVerilog
 free entries and each entry's resolve, cut and flush-record state. The
 hc_ghr testbench compares all 21 folds, head, path and buffer of every
 thread in every cycle with its own history model, and the hc_upd_tage
-testbench compares the u2 tagged computation with a reference function
-written from the training rules. Each ``run.sh`` prints its pass and fail
-counts and exits non-zero on a failure.
+testbench compares the u2 tagged computation with the model's training
+rules (below). Each ``run.sh`` prints its pass and fail counts and exits
+non-zero on a failure.
 
 The hc_upd test ``window_loop`` trains 28 blocks whose BTB view holds two
 valid slots and meets a taken miss at an offset without a slot, and
@@ -145,6 +145,95 @@ Inserted-branch exclusion dropped            hc_upd ``window_loop``, random seed
 The program ``windowloop`` holds only conditional branches, so the
 top-level test does not reach either exclusion. It passed with the
 other-slot exclusion dropped.
+
+hc_upd_tage testbench
+~~~~~~~~~~~~~~~~~~~~~
+
+hc_upd_tage and hc_upd_tage_slot are combinational, so the testbench
+(``dv/unit/updt``) drives one u2 bundle at a time and plays the
+recent-row lookup itself. For every bundle it calls the model's
+``train()`` through DPI-C (``dv/unit/updt/updt_ref.cc``), with the
+recent records as the model's own records and no flush record, and
+compares:
+
+* the seven write enables, and the entry and mask of every write,
+* the thread's use-alternate counter as hc_upd will hold it after the
+  cycle (a write of an unchanged value is allowed),
+* ``alloc_attempt_u2`` against the model's LFSR step,
+* ``bim_step_en_u2`` whenever a slot trains, the only time hc_upd uses it,
+* ``tage_idx_u2`` against the snapshot's indexes.
+
+The testbench was written again from the specification and the model,
+and the one written with the RTL was removed unread. We kept a unit
+testbench because the top-level cover points show allocations and
+providers but not the cases below, so dropping it could not be shown to
+lose nothing. The directed tests also state the expected result of each
+case from the rule (``expect_write`` and the like), so a fault shared by
+the model and the design would still fail them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cases
+   * - ``provider``
+     - Counter up and down on either physical slot, saturation at 7 and
+       0, useful up and down when the directions differ and its
+       saturation at 3 and 0, useful kept when they agree
+   * - ``skip``
+     - Provider entry with another tag or thread in the snapshot or in a
+       record (nothing trained, allocation still tried), and a record
+       that holds the provider when the snapshot does not
+   * - ``usealt``
+     - New provider with the alternate right and wrong, saturation at 15
+       and 0, provider not new, directions equal, provider gone, no
+       provider
+   * - ``allocate``
+     - Lowest and second-lowest candidate on ``lfsr[2]``, a single
+       candidate with ``lfsr[2]`` set, candidates with gaps, T6 and T7
+       providers, the new entry's counters for either slot and outcome,
+       a whole-entry write equal to the base entry
+   * - ``exception``
+     - A right new provider overruled by the use-alternate counter, also
+       with the provider gone from its row and at T7, against a wrong new
+       provider and a right provider that is not new
+   * - ``decay``
+     - No candidate with no provider (all seven tables), above T4, and on
+       recent records rather than the snapshot
+   * - ``masks``
+     - Records as the base entry, a record that makes or removes a
+       candidate, useful moved up by slot 0 and down by slot 1 (not
+       written), one table allocated by both slots
+   * - ``two_slots``
+     - Slot 1 allocating over slot 0's allocation, decay by slot 0 then
+       allocation by slot 1, the use-alternate counter stepped twice
+   * - ``qualify``
+     - Unresolved and non-conditional slots, inclusive and exclusive
+       cuts at the slot offset, slot 1 alone, no block slot,
+       ``TAGE_EN`` clear, no block in u2, per-thread counter selection
+   * - ``random``
+     - Seeds 1 to 8, 20,000 bundles each
+
+Random bundles come from ``updt_draw`` on a fixed seed. About 70% of
+them are built as s2 would build them (hits, provider and alternate from
+the entries, directions and the new-provider bit from their counters,
+the final direction from the use-alternate counter), and the rest are
+drawn field by field, except that a bundle without a provider never
+marks one as new. Each table has a recent record in a quarter of the
+bundles, mostly the snapshot entry with its tag, thread, counters or
+``u`` moved, so the provider skip and a changed candidate set are
+common. The reference counts the rules that the expected packets met
+(lowest and second-lowest allocation, decay, skip, the exception with
+and without a skip, use-alternate up, down and saturated, counter and
+useful saturation, recent base, two trained slots, partial masks, no
+write), and a random run fails when any count stays at zero. Seed 1
+meets the rarest, the exception with a skip, 28 times.
+
+``dv/unit/updt/run.sh`` builds once and runs the nine directed tests and
+eight seeds (17 runs). It used about 100 CPU seconds, nearly all of them
+in the build. Of the two mutant rows that name it, M036 (an entry counts
+as free when its ``u`` is 3) fails all 17 runs, and M037 passes them and
+is proved equivalent (``python3 scripts/mutants.py run --id M036,M037``).
 
 Tests
 -----
