@@ -182,6 +182,9 @@ alone_mpki() {
   echo "$result"
 }
 
+# CPU seconds of each simulation, user plus system, for planning the CI time
+TIMEFORMAT='%3U %3S'
+
 run_test() {
   local name=$1 seed=$2 args=$3 log=$logs/$1.log status extra reason value mpki misp
   : >"$log"
@@ -203,8 +206,8 @@ run_test() {
     args=${args/@alone/$value}
   fi
   # shellcheck disable=SC2086
-  "$build/obj/Vtb_top" +verilator+seed+"$seed" +verilator+rand+reset+2 +seed="$seed" $args \
-    +verilator+coverage+file+"$logs/$name.dat" >>"$log" 2>&1
+  { time "$build/obj/Vtb_top" +verilator+seed+"$seed" +verilator+rand+reset+2 +seed="$seed" $args \
+    +verilator+coverage+file+"$logs/$name.dat" >>"$log" 2>&1; } 2>"$logs/$name.cpu"
   status=$?
   if [ $status -eq 0 ] && grep -q "^PASS " "$log"; then
     extra=$(grep -m 1 -E "^target[123] |^returns [^ ]+ executed=|fraction|^override2 |^write wait: longest" "$log")
@@ -237,23 +240,52 @@ suite_mpki() {
     exit !(mpki <= 1.05 * ref) }'
 }
 
+# Known failures: a failing test listed there is reported with its reason and
+# does not fail the run. A listed test that passes is reported too.
+known_list=$root/dv/tests/known_failures.txt
+known_reason() {
+  [ -f "$known_list" ] && awk -v n="$1" '$1 == n { $1 = ""; sub(/^ /, ""); print; exit }' "$known_list"
+}
+
+# A mutant is judged by its first failure, so with STOP_AT_FAIL=1 no test starts
+# after one that failed and is not a known failure
+first_failure() {
+  local name
+  for name in "${launched[@]}"; do
+    if grep -q "^FAIL" "$logs/$name.result" 2>/dev/null && [ -z "$(known_reason "$name")" ]; then
+      echo "$name"
+      return 0
+    fi
+  done
+  return 1
+}
+
 # Run, the four-thread MPKI tests after the single-thread ones they compare with
 selected=()
+launched=()
+stopped=""
 for entry in "${tests[@]}"; do
   name=${entry%%|*}
-  echo "$name" | grep -q -E "$filter" && selected+=("$entry")
+  if echo "$name" | grep -q -E "$filter"; then
+    selected+=("$entry")
+    rm -f "$logs/$name.result" "$logs/$name.cpu"
+  fi
 done
 for phase in first second; do
   for entry in "${selected[@]}"; do
     IFS='|' read -r name seed args <<<"$entry"
     [[ $args == *@alone* ]] && [ $phase = first ] && continue
     [[ $args != *@alone* ]] && [ $phase = second ] && continue
-    rm -f "$logs/$name.result"
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+    if [ "${STOP_AT_FAIL:-0}" = 1 ] && stopped=$(first_failure); then
+      break 2
+    fi
+    launched+=("$name")
     run_test "$name" "$seed" "$args" &
   done
   wait
 done
+wait
 
 if echo mpki_suite | grep -q -E "$filter"; then
   selected+=("mpki_suite")
@@ -264,20 +296,17 @@ if echo mpki_suite | grep -q -E "$filter"; then
   fi
 fi
 
-# Known failures: a failing test listed there is reported with its reason and
-# does not fail the run. A listed test that passes is reported too.
-known_list=$root/dv/tests/known_failures.txt
-known_reason() {
-  [ -f "$known_list" ] && awk -v n="$1" '$1 == n { $1 = ""; sub(/^ /, ""); print; exit }' "$known_list"
-}
-
 passed=0
 failed=0
 known=0
+not_run=0
 for entry in "${selected[@]}"; do
   name=${entry%%|*}
   reason=$(known_reason "$name")
-  if [ -f "$logs/$name.result" ] && grep -q "^PASS" "$logs/$name.result"; then
+  if [ -n "$stopped" ] && [ ! -f "$logs/$name.result" ]; then
+    printf "SKIP %-22s not run after %s failed\n" "$name" "$stopped"
+    not_run=$((not_run + 1))
+  elif [ -f "$logs/$name.result" ] && grep -q "^PASS" "$logs/$name.result"; then
     cat "$logs/$name.result"
     [ -n "$reason" ] && printf "     %-22s listed as a known failure but passed\n" "$name"
     passed=$((passed + 1))
@@ -295,5 +324,14 @@ for entry in "${selected[@]}"; do
   fi
 done
 
+# CPU time, the longest simulations first
+for entry in "${selected[@]}"; do
+  name=${entry%%|*}
+  [ -f "$logs/$name.cpu" ] && awk -v n="$name" 'NF == 2 { printf "%9.1f %s\n", $1 + $2, n }' "$logs/$name.cpu"
+done | sort -rn >"$build/cpu.txt"
+awk '{ total += $1 } END { printf "simulation cpu %.0f s in %d tests", total, NR }' "$build/cpu.txt"
+head -n 3 "$build/cpu.txt" | awk '{ printf ", %s %.0f s", $2, $1 } END { print "" }'
+
+[ $not_run -gt 0 ] && echo "$not_run tests not run after the first failure"
 echo "$passed passed, $failed failed, $known known failures"
 [ $failed -eq 0 ]
