@@ -280,6 +280,17 @@ TEST_ENVIRONMENT = dict(os.environ, MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLO
 for name in ("MFLAGS", "MAKELEVEL"):
     TEST_ENVIRONMENT.pop(name, None)
 
+# Every copy rebuilds its whole testbench, and only the C++ of the faulty module
+# differs from the baseline build, so the compiles go through ccache where it is
+# installed. The base folder makes the copies' absolute paths hash alike.
+CACHE = os.path.join(ROOT, "build", "ccache")
+if shutil.which("ccache"):
+    TEST_ENVIRONMENT.update(OBJCACHE="ccache", CCACHE_DIR=CACHE, CCACHE_BASEDIR=ROOT, CCACHE_NOHASHDIR="1")
+
+# A row is killed by its first failing test, so the top-level script starts no
+# further test after one
+TEST_ENVIRONMENT["STOP_AT_FAIL"] = "1"
+
 
 def copy_tree(name):
     tree = os.path.join(WORK, name)
