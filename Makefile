@@ -110,11 +110,16 @@ $(FORMAL_JOBS): formal-%:
 	cd formal && TMPDIR=/tmp sby -f --prefix $(CURDIR)/build/formal/$* $*.sby
 
 # The short checks go first. Tests and proofs then share the cores, and the
-# mutants, which use every core on their own, come last.
+# mutants, which use every core on their own, come last. Verilator builds go
+# through ccache where it is installed, in a cache under build/, so that the
+# mutant copies recompile only the C++ that their fault changed.
+CI_CACHE = $(if $(shell command -v ccache 2>/dev/null),OBJCACHE=ccache CCACHE_DIR=$(CURDIR)/build/ccache \
+           CCACHE_BASEDIR=$(CURDIR) CCACHE_NOHASHDIR=1)
+
 ci:
-	$(MAKE) lint elab
-	$(MAKE) -j$(JOBS) test formal
-	$(MAKE) coverage
+	$(MAKE) -j$(JOBS) lint elab
+	$(CI_CACHE) $(MAKE) -j$(JOBS) test formal
+	$(CI_CACHE) $(MAKE) coverage
 	$(MAKE) mutants
 
 # Synthesis
