@@ -102,11 +102,95 @@ hc_ftq unit testbench compares every port, cycle by cycle, with a queue
 model written from the specification in SystemVerilog
 (``dv/unit/ftq/ftq_model_pkg.sv``), which holds the per-thread rings, the
 free entries and each entry's resolve, cut and flush-record state. The
-hc_ghr testbench compares all 21 folds, head, path and buffer of every
-thread in every cycle with its own history model, and the hc_upd_tage
+hc_ghr testbench compares head, path and all 21 folds of every thread in
+every cycle with a history model of its own (below), and the hc_upd_tage
 testbench compares the u2 tagged computation with a reference function
 written from the training rules. Each ``run.sh`` prints its pass and fail
 counts and exits non-zero on a failure.
+
+hc_ghr testbench
+~~~~~~~~~~~~~~~~
+
+The hc_ghr testbench (``dv/unit/ghr/tb_ghr.sv``) and its history model
+(``dv/unit/ghr/ghr_ref.cc``, called through DPI-C) were written from the
+specification (History, Flush repair, and the folds and override of
+Tagged tables) and from the unit's port list, without reading the RTL of
+hc_ghr or its fold modules. The model keeps each thread's 1,024-bit
+buffer, head and path, and applies an s1 push, an override and a repair
+as the specification states them. It keeps no folds of its own. Whenever
+a thread's history changes it folds the newest 640 bits afresh, so every
+fold the design builds incrementally is compared with the definition
+``F(W, L)``. Each run starts with a self-test of the model that compares
+its folds, which are added up in chunks of the fold width, with a
+bit-by-bit fold and with the incremental rule over 3,000 random pushes.
+
+Only the s1 thread's state reaches the ports, so at the start of every
+cycle the testbench steps ``tid_s1`` through the four threads before it
+drives the cycle's own inputs, and compares ``head_s1``, ``path_s1`` and
+the 21 folds in ``fold_s1`` for every thread that has had its first
+restart. A thread's folds are left out only in the cycle after a repair
+of it (the refold cycle), and they must be repaired in the next cycle,
+the first in which the thread's next block can be in s1. After a restart
+they must be zero at once. When the cycle's s1 block lives, the s1
+outputs are compared again with all of the cycle's inputs applied. The
+outgoing bits have no port, so they are checked through the folds after
+every push and override that uses them.
+
+The stimulus keeps to the pipeline. A block moves from s1 to s3 in two
+cycles unless a repair of its thread (s1 to s3) or an override of its
+thread (s1 and s2) kills it. An override comes only from a live s3 block
+and carries that block's pre-block head and path. A thread has no s1
+block in the cycle after a repair of it, and a flush names one of the
+thread's last 32 blocks from the second cycle after it left s3. Blocks
+are built from window slots with types and directions, so push counts,
+push bits, path bits and checkpoints are those a real block can have.
+Repair, override and s1 push are all driven in one cycle for one thread,
+and the model applies them with repair over override over push. The
+design is built with ``--x-initial unique`` and run with
+``+verilator+rand+reset+2``, so a thread's history is checked only after
+its first restart.
+
+The directed test covers these cases, and it fails if any of them was
+not reached:
+
+* for every history length, an s1 push of two bits whose two outgoing
+  bits lie on either side of the buffer wrap (head at ``L - 1``), an
+  override of that block that pushes two bits from the same head, and a
+  flush at slot 1 of that two-conditional block,
+* a repair whose restored head lies just past the wrap, so that all seven
+  refolded windows, the 640-bit one too, span it,
+* s1 pushes of 0, 1 and 2 bits on every thread, each overridden where a
+  different final block exists, and repairs that push 0 to 3 bits,
+* repair, override and s1 push of one thread in one cycle, each pair of
+  them, and the three for three different threads,
+* two and three back-to-back flushes of one thread, with other threads
+  pushing in the refold cycle, a lookup in the second cycle after a
+  flush and an override of the first block fetched after it,
+* a reset asserted in mid-traffic with a refold and blocks in flight,
+  then restarts from the first cycle after it and pushes and an override
+  right behind them.
+
+The random runs use fixed seeds and the plusargs ``+push``, ``+override``
+and ``+flush`` (percent of cycles with an s1 block, of s3 blocks given a
+different final block, of cycles with a flush), ``+restart`` (percent of
+flushes that are restarts), ``+threads``, ``+cycles``, ``+reset_at`` and
+``+min_wraps``, the head wraps that every active thread must reach.
+
+==================  ========  =====================================  ==================
+Run                 Cycles    Knobs                                  Head wraps needed
+==================  ========  =====================================  ==================
+``directed``        4,100     directed cases                         none
+``seed1`` to 4      20,000    push 70, override 20, flush 8          1 per thread
+``long``            40,000    flush 4                                4 per thread
+``single_thread``   20,000    one thread, flush 6, override 40       10
+``busy_flush``      20,000    push 90, flush 40, override 30         none
+``busy_override``   20,000    push 95, flush 10, override 80         none
+``mid_reset``       12,000    reset at cycle 6,000, flush 15,        none
+                              restart 5
+==================  ========  =====================================  ==================
+
+``dv/unit/ghr/run.sh`` passed all ten runs. It took 109 s of CPU time on
+the shared machine, about 70 s of it for the Verilator build.
 
 The hc_upd test ``window_loop`` trains 28 blocks whose BTB view holds two
 valid slots and meets a taken miss at an offset without a slot, and
