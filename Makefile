@@ -42,7 +42,7 @@ help:
 	@echo "make mutants one-line RTL faults against their tests, fails on a survivor not proved or waived"
 	@echo "make formal SymbiYosys proofs in formal/, fails on any failed, unknown or timed-out task"
 	@echo "make synth  ORFS synthesis on ASAP7 and slow-corner timing, report in build/syn/report.txt"
-	@echo "make gates  Icarus reset test of the synthesized netlist from unknown state, log in build/gates"
+	@echo "make gates  Icarus test of the synthesized netlist from unknown state, log in build/gates"
 	@echo "make pnr    gates, then ORFS place and route of every unit, summary in build/pnr/summary.txt"
 
 lint: $(FILELIST) $(MACRO_FILELIST)

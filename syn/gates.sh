@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Gate-level reset test of the synthesized hc_bpu_top in Icarus
+# Gate-level test of the synthesized hc_bpu_top in Icarus
 set -euo pipefail
 
 repo=$(cd "$(dirname "$0")/.." && pwd)
@@ -14,9 +14,18 @@ export TMPDIR=/tmp
 
 # Netlist
 # The netlist is the one make synth times, and the flow only rebuilds it when
-# a source changed.
-make -C "$FLOW_HOME" DESIGN_CONFIG="$repo/syn/config.mk" WORK_HOME="$build" synth
-netlist=$build/results/asap7/hc_bpu_top/base/1_2_yosys.v
+# a source changed. GATES_NETLIST names a netlist that was synthesized
+# elsewhere from the same RTL and skips the flow.
+if [ -n "${GATES_NETLIST:-}" ]; then
+  netlist=$GATES_NETLIST
+  if [ ! -s "$netlist" ]; then
+    echo "gates: netlist $netlist not found" >&2
+    exit 1
+  fi
+else
+  make -C "$FLOW_HOME" DESIGN_CONFIG="$repo/syn/config.mk" WORK_HOME="$build" synth
+  netlist=$build/results/asap7/hc_bpu_top/base/1_2_yosys.v
+fi
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 macros=$(grep -v '^+' "$repo/rtl/hc_bpu_macros.f" | sed "s|^|$repo/|")
 
@@ -30,9 +39,11 @@ rm -f "$log"
 iverilog -g2005 -DSYNTHESIS -s tb_gates -o "$repo/build/gates/tb_gates.vvp" \
   "$repo/dv/gates/tb_gates.v" "$netlist" $macros "$cells"/*RVT*.v "$cells/empty.v" \
   2> >(grep -v "sorry: ifnone with an edge-sensitive path" >&2)
+start=$(date +%s)
 timeout 3600 vvp -n "$repo/build/gates/tb_gates.vvp" | tee "$log"
+echo "gates: simulation took $(($(date +%s) - start)) s" | tee -a "$log"
 
 if grep -q "^FAIL" "$log" || ! grep -q "^PASS" "$log"; then
-  echo "gates: gate-level reset test failed, see $log" >&2
+  echo "gates: gate-level test failed, see $log" >&2
   exit 1
 fi
