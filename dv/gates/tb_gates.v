@@ -240,8 +240,6 @@ module tb_gates;
   reg  [ 3:0] block_end         [0:255];
   reg         block_taken       [0:255];
   reg  [47:0] block_next        [0:255];
-  reg  [ 1:0] block_slot_valid  [0:255];
-  reg  [ 7:0] block_slot_offset [0:255];
   integer     block_cycle       [0:255];
   reg  [ 4:0] block_count       [0:255];
 
@@ -296,7 +294,6 @@ module tb_gates;
   reg         traffic = 1'b0;
   integer     t;
   integer     k;
-  integer     slot;
 
   task apply_inputs;
     begin
@@ -359,6 +356,11 @@ module tb_gates;
           fail("block not taken but does not run to the window end");
         end
         if (ft_end_offset < ft_start_pc[4:1]) fail("block ends before its start");
+        if (ft_taken && !(ft_slot_valid[0] && ft_slot_taken[0] && ft_slot_offset[3:0] == ft_end_offset) &&
+            !(ft_slot_valid[1] && ft_slot_taken[1] && ft_slot_offset[7:4] == ft_end_offset)) begin
+          fail("taken block without a taken slot at its end offset");
+        end
+        if (&ft_slot_valid && ft_slot_offset[7:4] <= ft_slot_offset[3:0]) fail("block slots out of order");
         if (live_handles[ft_handle]) fail("block handle already live");
         if (ring_tail[tid] + 6'd1 == ring_head[tid]) fail("more blocks in flight than the ring holds");
         index = {tid, ring_tail[tid]};
@@ -367,8 +369,6 @@ module tb_gates;
         block_end[index] = ft_end_offset;
         block_taken[index] = ft_taken;
         block_next[index] = ft_next_pc;
-        block_slot_valid[index] = ft_slot_valid;
-        block_slot_offset[index] = ft_slot_offset;
         block_cycle[index] = cycle;
         live_handles[ft_handle] = 1'b1;
         ring_tail[tid] = ring_tail[tid] + 6'd1;
