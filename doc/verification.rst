@@ -874,3 +874,144 @@ record contents are not checked there. The full-size queue is covered in
 simulation, where ``hc_chk_ftq_rings`` and ``hc_chk_ftq_order`` check
 the ring, bitmap, order and train-once invariants in every cycle of every
 test, including ``pool_full``, which fills all 64 entries.
+
+Gate-level test
+---------------
+
+``make gates`` simulates the netlist of ``make synth`` in Icarus with the
+platform's ASAP7 cell models (``*RVT*.v`` and ``empty.v``) and the macro
+models of ``rtl/hc_bpu_macros.f``, built with ``SYNTHESIS`` defined. No
+flop or RAM word is initialized, so the netlist starts entirely unknown,
+and the test shows whether reset and the initialization sweep bring every
+control path to a known state before traffic needs it. The model is not
+run (the flattened netlist keeps few of the observation points), so the
+checks are those that can be made at the ports. ``GATES_NETLIST`` points
+the script at a netlist that was synthesized elsewhere and skips the
+flow.
+
+The testbench (``dv/gates/tb_gates.v``) holds ``rst_n`` low for ten
+cycles with every input known, reads ``ID`` and polls ``STATUS`` until the
+sweep has ended. It then restarts the four threads in consecutive cycles
+and runs 1,500 cycles of traffic, after which no new block is taken and
+the delivered blocks are executed and retired.
+
+All four threads run one code image, so their BTB entries meet in the
+same sets and only the thread ID keeps them apart. Thread ``t`` restarts
+at 0x400002 + 2t. A conditional branch at offset 6 of window 0x400020
+goes back to the restart PC, taken three times in four, and a jump at
+offset 8 + 2t of window 0x400040 goes back too. The jump offset differs
+per thread, so that a BTB entry that provides for another thread shows up
+as a taken prediction where the program has no branch. Every instruction
+is four bytes.
+
+The backend executes each thread's blocks in order, four cycles after
+delivery, one block per cycle over all threads. It walks the program over
+the block's range, resolves the branch it meets, and flushes where the
+prediction differs: a mispredict at the branch with its actual next PC,
+or a not-a-branch flush where a taken slot has no branch. Every seventh
+executed block of a thread is replayed two instructions after its start,
+or at its start (an empty block) when a branch is nearer. A flush
+discards the thread's younger blocks, and a block transferred in the
+flush cycle is dropped. Executed blocks retire in order, one per cycle,
+two cycles after execution, so every retired block trains. ``ft_ready``
+is low in one cycle of four and a random thread is held now and then.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - When
+   * - ``bpu_ready``, ``ft_valid``, ``apb_pready`` and ``apb_pslverr``
+       are known
+     - every cycle from the first after reset
+   * - Every payload field of a transferred block is known (thread,
+       handle, start PC, end offset, taken, next PC and the four slot
+       fields)
+     - every transfer
+   * - The start PC is the restart or redirect PC for the first block
+       after a flush and the previous block's next PC otherwise
+     - every transfer not dropped
+   * - A block that is not taken ends at offset 15 with the next window
+       as next PC, a taken block has a slot predicted taken at its end
+       offset, two slots come in offset order, and no block ends before
+       its start
+     - every transfer not dropped
+   * - The handle is not held by another live block, and every block
+       comes from a restarted thread
+     - every transfer not dropped
+   * - A taken prediction lands on a branch of the program
+     - every executed block
+   * - APB reads complete without error and with known data, ``ID``
+       reads 0x48434250, ``STATUS`` reads zero during and after
+       traffic, ``PROTO_ERR`` is zero
+     - after reset, every 64 cycles of traffic, at the end
+   * - ``RETIRED_T{t}`` equals the instructions retired and
+       ``MISP_T{t}`` the conditional mispredicts retired
+     - at the end
+   * - Every thread retired at least 20 blocks and saw a mispredict, a
+       replay and a taken prediction that the program confirms, which
+       needs a BTB entry written by training
+     - at the end
+   * - No fetch-target transfer for 300 cycles during traffic, or the
+       run past cycle 6,000 (watchdog)
+     - fails the run
+
+The run fails with a line starting with ``FAIL`` and passes with a
+final ``PASS`` line only when every check has run. The same testbench
+runs on the RTL in Icarus (``iverilog -g2005 -DSYNTHESIS`` with
+``rtl/hc_bpu.f``, with or without ``+define+HC_ASAP7`` and the macro
+models) in under a minute, which is the quick way to try a change to it.
+Two changed copies of the RTL were run this way and fail it: without BTB
+training writes no taken prediction is confirmed, and a replay redirect
+one halfword off fails the start PC check.
+
+Results
+~~~~~~~
+
+On the RTL in Icarus (the ``HC_ASAP7`` build with the macro models, the
+behavioral build and the build with the RAMs' power-up fill give the
+same figures) the test passes in 2,597 cycles and takes about
+45 seconds. ``bpu_ready`` rises 3 cycles after ``rst_n`` and the sweep
+has ended by cycle 1,037.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Thread
+     - Blocks delivered
+     - Dropped
+     - Retired
+     - Mispredicts
+     - Replays
+     - Taken hits
+   * - 0
+     - 250
+     - 5
+     - 219
+     - 6
+     - 31
+     - 80
+   * - 1
+     - 249
+     - 7
+     - 227
+     - 6
+     - 33
+     - 82
+   * - 2
+     - 250
+     - 7
+     - 227
+     - 5
+     - 33
+     - 83
+   * - 3
+     - 254
+     - 15
+     - 227
+     - 6
+     - 33
+     - 82
+
+No packet was dropped and 126 blocks were overridden by the tagged
+tables, which learn the conditional's period of four.
