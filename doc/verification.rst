@@ -1015,3 +1015,10 @@ has ended by cycle 1,037.
 
 No packet was dropped and 126 blocks were overridden by the tagged
 tables, which learn the conditional's period of four.
+
+This testbench has not yet been run on a netlist. The last netlist was
+run with the earlier testbench, which restarted thread 0 only, and
+failed after the restart with ``ft_valid`` unknown. The cause, a tagged
+write valid in ``hc_upd_tage`` not qualified by the training valid, has
+been fixed in the RTL since, and the netlist of that RTL has not been
+simulated.
