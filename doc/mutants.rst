@@ -580,5 +580,85 @@ Mutants
      - control
      - ``dv/run_tests.sh 'write_wait_aging|age_meet|tage_en'``
      - killed
+   * - M039
+     - rtl/core/hc_btb.v
+     - 139
+     - ``if (!rst_n) begin``
+     - ``if (!(!rst_n)) begin``
+     - control
+     - ``dv/run_tests.sh 'btb_sets|pred_en'``
+     - not run
+   * - M040
+     - rtl/core/hc_btb.v
+     - 261
+     - ``win_target_mux = {94{1'b0}};``
+     - ``win_target_mux = {95{1'b0}};``
+     - data
+     - ``dv/run_tests.sh 'btb_sets|pred_en'``
+     - not run
+   * - M041
+     - rtl/core/hc_btb.v
+     - 265
+     - ``win_type_mux   = win_type_mux | ({6{select_s1[n]}} & way_win_type[6*n+:6]);``
+     - ``win_type_mux   = win_type_mux & ({6{select_s1[n]}} & way_win_type[6*n+:6]);``
+     - data
+     - ``dv/run_tests.sh 'btb_sets|pred_en'``
+     - not run
+   * - M042
+     - rtl/core/hc_btb_slots.v
+     - 107
+     - ``assign slot_type[5:3] = slot_valid[1] ? branch_type[second_phys] : 3'd0;``
+     - ``assign slot_type[5:3] = slot_valid[1] ? branch_type[second_phys] : 3'd1;``
+     - control
+     - ``dv/run_tests.sh 'slot1_flush|window_loop|ras_call_return'``
+     - not run
+   * - M043
+     - rtl/core/hc_btb_slots.v
+     - 115
+     - ``assign second_cond = slot_valid[1] && (slot_type[5:3] == HC_TYPE_COND);``
+     - ``assign second_cond = slot_valid[1] || (slot_type[5:3] == HC_TYPE_COND);``
+     - data
+     - ``dv/run_tests.sh 'slot1_flush|window_loop|ras_call_return'``
+     - not run
+   * - M044
+     - rtl/core/hc_ras.v
+     - 195
+     - ``end else if (s1_hit && pop_s1) begin``
+     - ``end else if (s1_hit || pop_s1) begin``
+     - control
+     - ``dv/run_tests.sh 'ras_call_return|ras_wrong_path|ras_overflow'``
+     - not run
+   * - M045
+     - rtl/core/hc_ras.v
+     - 120
+     - ``assign repair_branch = (repair_kind == HC_FLUSH_MISPREDICT) && repair_taken;``
+     - ``assign repair_branch = (repair_kind == HC_FLUSH_MISPREDICT) || repair_taken;``
+     - data
+     - ``dv/run_tests.sh 'ras_call_return|ras_wrong_path|ras_overflow'``
+     - not run
+   * - M046
+     - rtl/core/hc_ras_restore.v
+     - 44
+     - ``assign return_low = {1'b0, end_offset} + (taken_rvc ? 5'd1 : 5'd2);``
+     - ``assign return_low = {1'b1, end_offset} + (taken_rvc ? 5'd1 : 5'd2);``
+     - control
+     - ``dv/run_tests.sh 'ras_call_return|ras_wrong_path|ras_overflow'``
+     - not run
+   * - M047
+     - rtl/core/hc_tage.v
+     - 260
+     - ``valid_s2           <= 1'b0;``
+     - ``valid_s2           <= 1'b1;``
+     - control
+     - ``dv/run_tests.sh 'single_period20|single_quicksort|four_thread_a|override_cost|provider_t4'``
+     - not run
+   * - M048
+     - rtl/core/hc_upd_tage.v
+     - 67
+     - ``& (entry[HC_TE_TID_LSB+:HC_TID_W] == train_tid_u2);``
+     - ``& (entry[HC_TE_TID_LSB+:HC_TID_W] != train_tid_u2);``
+     - data
+     - ``dv/run_tests.sh 'write_wait_aging|age_meet|tage_en'``
+     - not run
 
 .. mutant table end
