@@ -68,8 +68,10 @@ builds. Its five baselines took 593 to 809 s, almost all of it the
 Verilator build of the testbench, which every row repeats. M039 was
 killed after 1,685 s. M040 reached the 1,800 s wall-clock limit before its
 test had finished, which is no kill, so it has no verdict from a full
-run yet. The other eight rows had not been judged when this page was
-last written, and their result below reads ``not run``.
+run yet. The run was stopped while the testbench of M041 and M042 was
+still building after 20 minutes, because every row was heading for the
+same limit. M041 to M048 have no verdict yet, and their result below
+reads ``not run``.
 
 Results
 -------
