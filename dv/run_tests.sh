@@ -24,7 +24,7 @@ if [ -f dv/checkers/hc_checkers.f ]; then
 fi
 coverage=()
 if [ "${COVERAGE:-0}" = 1 ]; then
-  coverage=(--coverage-line --coverage-user dv/tb/coverage.vlt)
+  coverage=(--coverage-line --coverage-toggle --coverage-user dv/tb/coverage.vlt)
   rm -f "$logs"/*.dat
 fi
 echo "building testbench in $build"

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""RTL line and branch coverage of the top-level tests, and the test plan's cover points."""
+"""RTL line, branch and toggle coverage of the top-level tests, and the test plan's cover points."""
 
 import collections
 import glob
@@ -14,10 +14,17 @@ BUILD = os.path.join(ROOT, "build", "coverage")
 LOGS = os.path.join(BUILD, "logs")
 MERGED = os.path.join(BUILD, "merged.dat")
 REPORT = os.path.join(BUILD, "report.txt")
+EXCLUSIONS = os.path.join(ROOT, "dv", "tb", "toggle_exclusions.txt")
 TARGET = 90.0
+
+# Units whose logic is mostly continuous assignments, so only toggle coverage sees it
+TOGGLE_MODULES = ["hc_tage_pred", "hc_tage_hash", "hc_ghr_fold_push", "hc_ghr_fold_tree",
+                  "hc_upd_tage", "hc_upd_tage_slot", "hc_ras_restore", "hc_btb_slots"]
 
 KEY_FIELD = re.compile(r"\x01(\w+)\x02([^\x01]*)")
 COVER_LINE = re.compile(r"^cover (\w+) (-?\d+)$")
+RECORD = re.compile(r"^C '(.*)' (\d+)$")
+TOGGLE_NAME = re.compile(r"^(.*?)(?:\[(\d+)\])?:(0->1|1->0)$")
 
 
 def statement_lines(ranges):
@@ -28,20 +35,24 @@ def statement_lines(ranges):
     return lines
 
 
-def read_points(path):
+def read_points(path, problems):
     # Points of one source location are summed over every instance of the module
     points = collections.defaultdict(int)
     with open(path) as handle:
-        for text in handle:
-            if not text.startswith("C '"):
+        for number, text in enumerate(handle, 1):
+            text = text.rstrip("\n")
+            if not text or text.startswith("#"):
                 continue
-            key, _, count = text[3:].rstrip("\n").rpartition("' ")
-            fields = dict(KEY_FIELD.findall(key))
-            if not fields.get("f", "").startswith("rtl/"):
+            record = RECORD.match(text)
+            fields = dict(KEY_FIELD.findall(record.group(1))) if record else {}
+            if not all(key in fields for key in "flnto"):
+                problems.append(f"unparsed record on line {number} of {os.path.relpath(path)}")
+                continue
+            if not fields["f"].startswith("rtl/"):
                 continue
             location = (fields["f"], int(fields["l"]), int(fields["n"]), fields["t"], fields["o"],
                         fields.get("S", fields["l"]))
-            points[location] += int(count)
+            points[location] += int(record.group(2))
     return points
 
 
@@ -77,18 +88,136 @@ def cover_points(logs):
     return totals
 
 
+def module_of(name):
+    return os.path.splitext(os.path.basename(name))[0]
+
+
+def toggle_points(points, problems):
+    """Per module: (signal, bit, direction) to count, summed over every instance."""
+    modules = collections.defaultdict(dict)
+    for (name, _, _, kind, comment, _), count in points.items():
+        if kind != "toggle":
+            continue
+        match = TOGGLE_NAME.match(comment)
+        if not match:
+            problems.append(f"unparsed toggle point {comment!r} in {name}")
+            continue
+        # A one-bit signal has no index and goes in as bit -1
+        signal, bit, direction = match.group(1), int(match.group(2) or -1), match.group(3)
+        key = (signal, bit, direction)
+        table = modules[module_of(name)]
+        table[key] = table.get(key, 0) + count
+    return modules
+
+
+def read_exclusions(problems):
+    """Lines of module, signal with an optional [msb:lsb] or [bit], and the reason."""
+    exclusions = []
+    if not os.path.exists(EXCLUSIONS):
+        problems.append(f"toggle exclusion list {os.path.relpath(EXCLUSIONS)} is missing")
+        return exclusions
+    with open(EXCLUSIONS) as handle:
+        for number, text in enumerate(handle, 1):
+            if not text.strip() or text.startswith("#"):
+                continue
+            words = text.split(None, 2)
+            match = re.match(r"^(.+?)(?:\[(\d+)(?::(\d+))?\])?$", words[1]) if len(words) == 3 else None
+            if not match:
+                problems.append(f"unparsed toggle exclusion on line {number}: {text.strip()}")
+                continue
+            pattern = re.compile("^" + ".*".join(map(re.escape, match.group(1).split("*"))) + "$")
+            high = int(match.group(2)) if match.group(2) else None
+            low = int(match.group(3)) if match.group(3) else high
+            exclusions.append({"module": words[0], "text": words[1], "pattern": pattern, "high": high,
+                               "low": low, "reason": words[2].strip(), "points": 0})
+    return exclusions
+
+
+def excluded(exclusions, module, signal, bit):
+    for rule in exclusions:
+        if rule["module"] == module and rule["pattern"].match(signal) and \
+                (rule["high"] is None or rule["low"] <= bit <= rule["high"]):
+            rule["points"] += 1
+            return True
+    return False
+
+
+def bit_ranges(bits):
+    """[5, 6, 7, 9] as '[7:5],[9]'."""
+    if bits == [-1]:
+        return ""
+    runs = []
+    for bit in sorted(bits):
+        if runs and bit == runs[-1][1] + 1:
+            runs[-1][1] = bit
+        else:
+            runs.append([bit, bit])
+    return ",".join(f"[{high}:{low}]" if high != low else f"[{low}]" for low, high in runs)
+
+
+def toggle_report(points, problems):
+    modules = toggle_points(points, problems)
+    exclusions = read_exclusions(problems)
+    header = f"{'module':24} {'toggles':>15} {'%':>6} {'excluded':>9}"
+    report = ["", header, "-" * len(header)]
+    missed = ["", "Unhit toggle points of the gated modules"]
+    for module in sorted(set(modules) | set(TOGGLE_MODULES)):
+        table = modules.get(module, {})
+        if not table:
+            report.append(f"{module:24} {'no points':>15}")
+            problems.append(f"no toggle points from {module}")
+            continue
+        unhit = collections.defaultdict(lambda: collections.defaultdict(list))
+        hit = total = dropped = 0
+        for (signal, bit, direction), count in sorted(table.items()):
+            if module in TOGGLE_MODULES and excluded(exclusions, module, signal, bit):
+                dropped += 1
+                continue
+            total += 1
+            hit += count > 0
+            if count == 0:
+                unhit[signal][bit].append(direction)
+        gated = module in TOGGLE_MODULES
+        report.append(f"{module:24} {hit:>7}/{total:<7} {percent(hit, total):6.1f} {dropped:>9}"
+                      + ("  gated" if gated else ""))
+        if not gated:
+            continue
+        if percent(hit, total) < TARGET:
+            problems.append(f"toggle coverage of {module} {percent(hit, total):.1f}% is below {TARGET:.0f}%")
+        for signal in sorted(unhit):
+            # One line per run of bits that miss the same directions
+            groups = collections.defaultdict(list)
+            for bit, directions in unhit[signal].items():
+                groups[" ".join(sorted(directions))].append(bit)
+            for directions, bits in sorted(groups.items()):
+                missed.append(f"  {module}: {signal}{bit_ranges(bits)} {directions}")
+    report += missed + ["", f"Toggle exclusions ({os.path.relpath(EXCLUSIONS, ROOT)})"]
+    for rule in exclusions:
+        report.append(f"  {rule['module']}: {rule['text']} ({rule['points']} points) {rule['reason']}")
+        if rule["module"] not in TOGGLE_MODULES:
+            problems.append(f"toggle exclusion of {rule['module']}, which is not gated")
+        elif rule["points"] == 0:
+            problems.append(f"toggle exclusion {rule['module']} {rule['text']} matches no point")
+    return report
+
+
 def main():
     started = time.time()
     problems = []
     os.chdir(ROOT)
 
     # Coverage build and the whole top-level test list
-    for stale in glob.glob(os.path.join(LOGS, "*.log")) + glob.glob(os.path.join(LOGS, "*.dat")):
-        os.remove(stale)
-    environment = dict(os.environ, COVERAGE="1", BUILD_DIR=BUILD)
-    tests = subprocess.run(["bash", "dv/run_tests.sh"], env=environment)
-    if tests.returncode != 0:
-        problems.append("a top-level test failed or the build did not finish")
+    # --report-only reads the data of the last run again, for example after an
+    # edit of the exclusion list, and never passes.
+    if "--report-only" in sys.argv[1:]:
+        problems.append("report only, the tests were not run")
+    else:
+        for stale in glob.glob(os.path.join(LOGS, "*.log")) + glob.glob(os.path.join(LOGS, "*.dat")):
+            os.remove(stale)
+        environment = dict(os.environ, COVERAGE="1", BUILD_DIR=BUILD)
+        tests = subprocess.run(["bash", "dv/run_tests.sh"], env=environment)
+        if tests.returncode != 0:
+            problems.append("a top-level test failed or the build did not finish")
 
     # A known failure stops at its first error and leaves no data, which the
     # test script has already reported
@@ -123,7 +252,7 @@ def main():
     if annotate.returncode != 0:
         problems.append("verilator_coverage could not annotate the sources")
 
-    points = read_points(MERGED)
+    points = read_points(MERGED, problems)
     files = summarize(points)
     if not any(branches for _, branches in files.values()):
         print(f"no RTL coverage points in {MERGED}")
@@ -149,6 +278,8 @@ def main():
     for kind, figure in (("line", percent(*totals[0:2])), ("branch", percent(*totals[2:4]))):
         if figure < TARGET:
             problems.append(f"{kind} coverage {figure:.1f}% is below {TARGET:.0f}%")
+
+    report += toggle_report(points, problems)
 
     # Test plan cover points over the whole suite
     covers = cover_points(logs)
