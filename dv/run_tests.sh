@@ -60,6 +60,11 @@ four_a="+prog0=$traces/quicksort +prog1=$traces/fnptr +prog2=$traces/interp +pro
 four_b="+prog0=$traces/crc32 +prog1=$traces/listwalk +prog2=$traces/strsearch +prog3=$traces/calls"
 four_c="+prog0=$traces/matmul +prog1=$traces/ackermann +prog2=$traces/sieve +prog3=$traces/period4"
 holds="+ready=600 +hold_on=50 +hold_off=100"
+
+# Programs moved high, two of them across a 2 MB target region boundary, so that every address
+# bit differs between threads
+high="+prog0=$traces/fnptr +place0=ffffffdfff00 +prog1=$traces/calls +place1=5555555fff80"
+high+=" +prog2=$traces/ackermann +place2=aaaaaaaa8000 +prog3=$traces/quicksort"
 fast="+ready=1000 +hold_on=0 +replay=0 +resolve_max=3 +retire_min=1 +retire_max=2 +flush_min=1 +flush_max=3"
 
 tests+=(
@@ -90,6 +95,7 @@ tests+=(
   "kind_rewrite|34|+prog0=$cases/swapjump +switch0=$cases/swapcond +prog1=$cases/swapjump +switch1=$cases/swapcond +need_switches=2 +need_kind_rewrites=2"
   "window_loop|37|+prog0=$cases/windowloop"
   "ram_seed|35|$four_b +records=1000 $holds +ram_seed=977"
+  "high_address|38|$high +records=3000 $holds"
 )
 
 # Return misprediction rate with the stack and without it

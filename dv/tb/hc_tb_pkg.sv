@@ -105,6 +105,7 @@ package hc_tb_pkg;
     longint unsigned start_pc;
     longint unsigned end_pc;
     int              end_count;
+    longint unsigned image_base = ImageBase;
 
     // Call depth after each trace line, and for each return whether a call 16 levels deeper
     // overwrote its stack entry before it ran
@@ -143,7 +144,8 @@ package hc_tb_pkg;
       end
     endfunction
 
-    function string load(string base, int max_records);
+    // A nonzero place moves the program to that address, every trace address with it
+    function string load(string base, int max_records, longint unsigned place = 0);
       int    fd;
       string line;
       string word;
@@ -180,16 +182,27 @@ package hc_tb_pkg;
       end
       $fclose(fd);
       if (!seen_end || image.size() == 0) return {"incomplete files for ", base};
+      if (place != 0) relocate(place - ImageBase);
       analyse_calls();
       return "";
+    endfunction
+
+    function void relocate(longint unsigned offset);
+      image_base += offset;
+      start_pc += offset;
+      end_pc += offset;
+      foreach (trace[i]) begin
+        trace[i].pc += offset;
+        trace[i].target += offset;
+      end
     endfunction
 
     function bit [15:0] halfword_at(longint unsigned pc);
       longint unsigned index;
       longint unsigned size;
       size = image.size();
-      if (pc < ImageBase) return 16'h0001;
-      index = (pc - ImageBase) >> 1;
+      if (pc < image_base) return 16'h0001;
+      index = (pc - image_base) >> 1;
       if (index >= size) return 16'h0001;
       return image[index];
     endfunction

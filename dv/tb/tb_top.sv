@@ -325,11 +325,13 @@ module tb_top;
     string path;
     string message;
     Workload workload;
+    longint unsigned place;
     int records = plusarg_int("records", 0);
     for (int t = 0; t < 4; t++) begin
       if (!$value$plusargs($sformatf("prog%0d=%%s", t), path)) continue;
+      if (!$value$plusargs($sformatf("place%0d=%%h", t), place)) place = 0;
       workload = new(path);
-      message = workload.load(path, records);
+      message = workload.load(path, records, place);
       if (message != "") fail(message);
       backend.threads[t].workload = workload;
       backend.threads[t].enabled = 1;
@@ -337,7 +339,7 @@ module tb_top;
           records : workload.trace.size();
       if ($value$plusargs($sformatf("switch%0d=%%s", t), path)) begin
         workload = new(path);
-        message = workload.load(path, records);
+        message = workload.load(path, records, place);
         if (message != "") fail(message);
         backend.threads[t].next_workload = workload;
         backend.threads[t].next_stop_pos = (records != 0 && workload.trace.size() > records) ?
