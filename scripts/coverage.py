@@ -111,7 +111,7 @@ def toggle_points(points, problems):
 
 
 def read_exclusions(problems):
-    """Lines of module, signal with an optional [msb:lsb] or [bit], and the reason."""
+    """Lines of module, signal with optional bits such as [7:5,2], and the reason."""
     exclusions = []
     if not os.path.exists(EXCLUSIONS):
         problems.append(f"toggle exclusion list {os.path.relpath(EXCLUSIONS)} is missing")
@@ -121,22 +121,25 @@ def read_exclusions(problems):
             if not text.strip() or text.startswith("#"):
                 continue
             words = text.split(None, 2)
-            match = re.match(r"^(.+?)(?:\[(\d+)(?::(\d+))?\])?$", words[1]) if len(words) == 3 else None
+            match = re.match(r"^(.+?)(?:\[(\d+(?::\d+)?(?:,\d+(?::\d+)?)*)\])?$", words[1]) \
+                if len(words) == 3 else None
             if not match:
                 problems.append(f"unparsed toggle exclusion on line {number}: {text.strip()}")
                 continue
             pattern = re.compile("^" + ".*".join(map(re.escape, match.group(1).split("*"))) + "$")
-            high = int(match.group(2)) if match.group(2) else None
-            low = int(match.group(3)) if match.group(3) else high
-            exclusions.append({"module": words[0], "text": words[1], "pattern": pattern, "high": high,
-                               "low": low, "reason": words[2].strip(), "points": 0})
+            ranges = []
+            for part in (match.group(2) or "").split(",") if match.group(2) else []:
+                high, _, low = part.partition(":")
+                ranges.append((int(low or high), int(high)))
+            exclusions.append({"module": words[0], "text": words[1], "pattern": pattern, "ranges": ranges,
+                               "reason": words[2].strip(), "points": 0})
     return exclusions
 
 
 def excluded(exclusions, module, signal, bit):
     for rule in exclusions:
         if rule["module"] == module and rule["pattern"].match(signal) and \
-                (rule["high"] is None or rule["low"] <= bit <= rule["high"]):
+                (not rule["ranges"] or any(low <= bit <= high for low, high in rule["ranges"])):
             rule["points"] += 1
             return True
     return False
