@@ -586,13 +586,17 @@ Coverage
 
 ``make coverage`` runs ``scripts/coverage.py``. It builds the top-level
 testbench a second time into ``build/coverage``, with Verilator's
-``--coverage-line`` and ``--coverage-user``, and runs the whole test list of
+``--coverage-line``, ``--coverage-toggle`` and ``--coverage-user``, and runs
+the whole test list of
 ``dv/run_tests.sh`` on that build (``COVERAGE=1`` selects it, and every test
 leaves its own data file next to its log). The data of all tests is merged
 with ``verilator_coverage`` into ``build/coverage/merged.dat``. The figures
-per file and in total, the uncovered lines and branches and the cover points
-are written to ``build/coverage/report.txt``, and annotated sources to
-``build/coverage/annotated``.
+per file and in total, the uncovered lines and branches, the toggle figures
+per module and the cover points are written to ``build/coverage/report.txt``,
+and annotated sources to ``build/coverage/annotated``. After an edit of the
+exclusion list, ``python3 scripts/coverage.py --report-only`` writes the
+report again from the data of the last run. Such a report always ends in
+FAIL, because no test was run.
 
 Only the design is measured. ``dv/tb/coverage.vlt`` turns coverage off for
 everything under ``dv/``, so the testbench, the checkers and the model add no
@@ -614,17 +618,38 @@ BTB ways or the FTQ RAMs count once. Then:
   ``line`` or ``branch`` point is in the total, and it is covered when at
   least one of those points has a nonzero count.
 
+* Toggle coverage has two points per signal bit, one for a rise and one for
+  a fall, and a point is hit when its count is nonzero. The points of one
+  signal bit are added up over every instance of the module, as for lines,
+  so a bit counts as toggled when it toggled in any instance. Verilator
+  leaves out signals wider than 256 bits (``--coverage-max-width``), which
+  drops the RAM arrays and two wide ports (``rows`` of ``hc_tage_pred`` and
+  ``train_snap_u2`` of ``hc_upd_tage``). Every field that these modules
+  read from those ports goes through a narrower wire, which is measured.
+
 Note that Verilator puts no line point on a continuous assignment. Much of
-the datapath is written with ``assign``, and it is measured only through its
-``?:`` arms. Expression coverage (``--coverage-expr``) would reach those
-assignments, but we leave it off. In Verilator 5.052 it stops with an
-internal error on the checkers' assertion messages, and with ``dv/``
-excluded one generated C++ file was still compiling after eight minutes.
+the datapath is written with ``assign``, so line and branch coverage see it
+only through its ``?:`` arms, and toggle coverage is what measures it.
+Expression coverage (``--coverage-expr``) would reach those assignments
+too, but we leave it off. In Verilator 5.052 it stops with an internal
+error on the checkers' assertion messages, and with ``dv/`` excluded one
+generated C++ file was still compiling after eight minutes.
+
+Toggle coverage is gated for the eight modules that are mostly continuous
+logic: ``hc_tage_pred``, ``hc_tage_hash``, ``hc_ghr_fold_push``,
+``hc_ghr_fold_tree``, ``hc_upd_tage``, ``hc_upd_tage_slot``,
+``hc_ras_restore`` and ``hc_btb_slots``. The report lists the unhit
+toggle points of these modules as signal bit ranges with the missing
+directions. The other modules are listed with their figures only.
 
 ``make coverage`` fails when line or branch coverage of ``rtl/`` is below
-90%, when a cover point stays at zero over the whole suite, or when a step
-could not run (a failed test, a test without a data file, a failed merge or
-a data file without RTL points).
+90%, when toggle coverage of any gated module is below 90% of its points
+that are not excluded, when a cover point stays at zero over the whole
+suite, or when a step could not run. A failed test, a test without a data
+file, a failed merge, a data file without RTL points, a record of the
+merged file that does not parse, a gated module without toggle points, a
+missing exclusion list or an exclusion that matches no point all count as
+steps that could not run.
 
 Cover points
 ~~~~~~~~~~~~
@@ -659,8 +684,32 @@ Excluded code is placed between ``/* verilator coverage_off */`` and
        lower offset, so slot 1 below the flush offset never comes without
        slot 0
 
+Toggle points are excluded in ``dv/tb/toggle_exclusions.txt``, one line
+per signal or bit list with its reason, and the report prints the list with
+the number of points that each line removed. A line may name a signal of a
+gated module only, and a line that matches no point fails the run. Only
+bits that no legal stimulus can move are listed:
+
+* ``hc_tage_hash``: bits 8 to 0 of ``tid_index``, which is the thread ID
+  shifted into the top two index bits.
+* ``hc_ghr_fold_push``: ``exit_first`` and ``exit_second`` of every table
+  and fold kind, except bit ``LENGTH % WIDTH``, which carries the bit that
+  leaves the history. The other bits are zero by construction.
+* ``hc_ghr_fold_tree``: the pad taps that lie past the history length in
+  every instance that has them (tap 58 of bits 2 to 10, tap 53 of bit 11,
+  both only in the 640-bit folds).
+
 Tests added for coverage
 ~~~~~~~~~~~~~~~~~~~~~~~~
+
+The trace programs are all smaller than 1 KB and start at ``0x10000``, so
+without help no address bit above bit 16 would ever toggle. ``+place<t>``
+moves thread t's program to another address, together with every address
+of its trace. ``high_address`` puts ``fnptr`` at ``0xffffffdfff00`` and
+``calls`` at ``0x5555555fff80``, so that both run across a 2 MB target
+region boundary, ``ackermann`` at ``0xaaaaaaaa8000``, and leaves
+``quicksort`` at ``0x10000``. Every address bit then differs between two
+of the threads.
 
 The trace programs are all smaller than 1 KB, so every thread's windows
 fell into separate BTB sets and no entry was ever held in ways 1 to 3. The
@@ -691,6 +740,11 @@ mispredicts as not taken and training rewrites only its type and RVC bits.
      - The ``four_thread_b`` traces (1,000 lines) with ``+ram_seed``, which
        changes the power-up contents of every RAM
      - Seed plusarg of ``hc_ram_1r1w``
+   * - ``high_address``
+     - ``fnptr``, ``calls``, ``ackermann`` and ``quicksort`` on four threads
+       with holds, bit-exact, the first three moved with ``+place``
+     - PC, target and return-address bits 47 to 17, the next and previous
+       target regions of ``hc_btb_slots``
 
 Results
 ~~~~~~~
