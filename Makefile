@@ -43,6 +43,7 @@ help:
 	@echo "make formal SymbiYosys proofs in formal/, fails on any failed, unknown or timed-out task"
 	@echo "make synth  ORFS synthesis on ASAP7 and slow-corner timing, report in build/syn/report.txt"
 	@echo "make gates  Icarus reset test of the synthesized netlist from unknown state, log in build/gates"
+	@echo "make gates-top top-level tests with the synthesized netlist beside the RTL, logs in build/gates_top"
 	@echo "make pnr    gates, then ORFS place and route of every unit, summary in build/pnr/summary.txt"
 
 lint: $(FILELIST) $(MACRO_FILELIST)
@@ -136,6 +137,15 @@ gates:
 	$(call require,iverilog)
 	$(call require,vvp)
 	bash syn/gates.sh
+
+# Verilator builds the testbench with the netlist of build/syn, or with the
+# one HC_NETLIST names, as a second instance compared port by port with the RTL.
+.PHONY: gates-top
+gates-top:
+	$(call require,verilator)
+	$(call require,g++)
+	$(call require,perl)
+	bash syn/gates_top.sh
 
 # The units are laid out even when the gate-level test fails, and either
 # failure fails the target.

@@ -2,7 +2,9 @@
 # Top-level tests: builds the testbench once with Verilator and runs every test on fixed seeds.
 # Usage: dv/run_tests.sh [name filter, a grep pattern]; BUILD_DIR overrides build/tb and JOBS
 # the number of tests that run at once.
-# COVERAGE=1 builds with coverage and leaves one data file per test in the log folder
+# COVERAGE=1 builds with coverage and leaves one data file per test in the log folder.
+# TB_EXTRA adds Verilator arguments to the build, and TB_TIME=1 leaves /usr/bin/time -v figures
+# of the build and of every test beside their logs.
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -27,12 +29,23 @@ if [ "${COVERAGE:-0}" = 1 ]; then
   coverage=(--coverage-line --coverage-user dv/tb/coverage.vlt)
   rm -f "$logs"/*.dat
 fi
+extra=()
+[ -n "${TB_EXTRA:-}" ] && read -r -a extra <<<"$TB_EXTRA"
+timed() {
+  local name=$1
+  shift
+  if [ "${TB_TIME:-0}" = 1 ]; then
+    /usr/bin/time -v -o "$logs/$name.time" "$@"
+  else
+    "$@"
+  fi
+}
 echo "building testbench in $build"
-if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+if ! timed build verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --timescale 1ns/1ps -j "$jobs" \
     --top-module tb_top -Mdir "$build/obj" -o Vtb_top "${coverage[@]}" \
     -CFLAGS "-O2 -I$root/dv/model" \
-    -f rtl/hc_bpu.f "${checkers[@]}" dv/tb/hc_tb_pkg.sv dv/tb/tb_top.sv $model_sources \
+    -f rtl/hc_bpu.f "${checkers[@]}" dv/tb/hc_tb_pkg.sv dv/tb/tb_top.sv $model_sources "${extra[@]}" \
     >"$logs/build.log" 2>&1; then
   grep -m 20 -E "%Error|error:" "$logs/build.log"
   echo "build failed, see $logs/build.log"
@@ -203,7 +216,7 @@ run_test() {
     args=${args/@alone/$value}
   fi
   # shellcheck disable=SC2086
-  "$build/obj/Vtb_top" +verilator+seed+"$seed" +verilator+rand+reset+2 +seed="$seed" $args \
+  timed "$name" "$build/obj/Vtb_top" +verilator+seed+"$seed" +verilator+rand+reset+2 +seed="$seed" $args \
     +verilator+coverage+file+"$logs/$name.dat" >>"$log" 2>&1
   status=$?
   if [ $status -eq 0 ] && grep -q "^PASS " "$log"; then

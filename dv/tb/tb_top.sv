@@ -119,6 +119,75 @@ module tb_top;
       .apb_pslverr   (apb_pslverr)
   );
 
+`ifdef HC_GATES_TOP
+  // Netlist beside the RTL
+  wire        gates_bpu_ready;
+  wire        gates_ft_valid;
+  wire [ 1:0] gates_ft_tid;
+  wire [ 5:0] gates_ft_handle;
+  wire [47:0] gates_ft_start_pc;
+  wire [ 3:0] gates_ft_end_offset;
+  wire        gates_ft_taken;
+  wire [47:0] gates_ft_next_pc;
+  wire [ 1:0] gates_ft_slot_valid;
+  wire [ 7:0] gates_ft_slot_offset;
+  wire [ 5:0] gates_ft_slot_type;
+  wire [ 1:0] gates_ft_slot_taken;
+  wire [31:0] gates_apb_prdata;
+  wire        gates_apb_pready;
+  wire        gates_apb_pslverr;
+
+  hc_bpu_top_netlist u_gates (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .bpu_ready     (gates_bpu_ready),
+      .ft_valid      (gates_ft_valid),
+      .ft_ready      (ft_ready),
+      .ft_hold       (ft_hold),
+      .ft_tid        (gates_ft_tid),
+      .ft_handle     (gates_ft_handle),
+      .ft_start_pc   (gates_ft_start_pc),
+      .ft_end_offset (gates_ft_end_offset),
+      .ft_taken      (gates_ft_taken),
+      .ft_next_pc    (gates_ft_next_pc),
+      .ft_slot_valid (gates_ft_slot_valid),
+      .ft_slot_offset(gates_ft_slot_offset),
+      .ft_slot_type  (gates_ft_slot_type),
+      .ft_slot_taken (gates_ft_slot_taken),
+      .rs_valid      (rs_valid),
+      .rs_tid        (rs_tid),
+      .rs_handle     (rs_handle),
+      .rs_offset     (rs_offset),
+      .rs_type       (rs_type),
+      .rs_rvc        (rs_rvc),
+      .rs_taken      (rs_taken),
+      .rs_target     (rs_target),
+      .fl_valid      (fl_valid),
+      .fl_tid        (fl_tid),
+      .fl_kind       (fl_kind),
+      .fl_handle     (fl_handle),
+      .fl_offset     (fl_offset),
+      .fl_type       (fl_type),
+      .fl_rvc        (fl_rvc),
+      .fl_taken      (fl_taken),
+      .fl_pc         (fl_pc),
+      .rt_valid      (rt_valid),
+      .rt_tid        (rt_tid),
+      .rt_handle     (rt_handle),
+      .rt_count      (rt_count),
+      .apb_psel      (apb_psel),
+      .apb_penable   (apb_penable),
+      .apb_pwrite    (apb_pwrite),
+      .apb_paddr     (apb_paddr),
+      .apb_pwdata    (apb_pwdata),
+      .apb_pstrb     (apb_pstrb),
+      .apb_pprot     (apb_pprot),
+      .apb_prdata    (gates_apb_prdata),
+      .apb_pready    (gates_apb_pready),
+      .apb_pslverr   (gates_apb_pslverr)
+  );
+`endif
+
   // Observation points
   wire        mon_grant_valid = u_bpu.mon_grant_valid;
   wire [ 1:0] mon_grant_tid = u_bpu.mon_grant_tid;
@@ -303,6 +372,42 @@ module tb_top;
     $display("FAIL %s seed %0d cycle %0d: %s", test_name, seed, cycle, message);
     $fatal(1, "test %s failed", test_name);
   endfunction
+
+`ifdef HC_GATES_TOP
+  // Netlist against RTL, from the first cycle under reset on
+  bit gates_armed;
+
+  function automatic void compare_port(string port, logic [63:0] rtl, logic [63:0] gates);
+    if (rtl === gates) return;
+    fail($sformatf("netlist differs from the RTL on %s: RTL %0h, netlist %0h", port, rtl, gates));
+  endfunction
+
+  function automatic void compare_netlist();
+    if (!rst_n) gates_armed = 1;
+    if (!gates_armed) return;
+
+    compare_port("bpu_ready", 64'(bpu_ready), 64'(gates_bpu_ready));
+    compare_port("ft_valid", 64'(ft_valid), 64'(gates_ft_valid));
+    compare_port("apb_pready", 64'(apb_pready), 64'(gates_apb_pready));
+    compare_port("apb_pslverr", 64'(apb_pslverr), 64'(gates_apb_pslverr));
+
+    if (ft_valid) begin
+      compare_port("ft_tid", 64'(ft_tid), 64'(gates_ft_tid));
+      compare_port("ft_handle", 64'(ft_handle), 64'(gates_ft_handle));
+      compare_port("ft_start_pc", 64'(ft_start_pc), 64'(gates_ft_start_pc));
+      compare_port("ft_end_offset", 64'(ft_end_offset), 64'(gates_ft_end_offset));
+      compare_port("ft_taken", 64'(ft_taken), 64'(gates_ft_taken));
+      compare_port("ft_next_pc", 64'(ft_next_pc), 64'(gates_ft_next_pc));
+      compare_port("ft_slot_valid", 64'(ft_slot_valid), 64'(gates_ft_slot_valid));
+      compare_port("ft_slot_offset", 64'(ft_slot_offset), 64'(gates_ft_slot_offset));
+      compare_port("ft_slot_type", 64'(ft_slot_type), 64'(gates_ft_slot_type));
+      compare_port("ft_slot_taken", 64'(ft_slot_taken), 64'(gates_ft_slot_taken));
+    end
+
+    if (apb_psel && apb_penable && apb_pready && !apb_pwrite)
+      compare_port("apb_prdata", 64'(apb_prdata), 64'(gates_apb_prdata));
+  endfunction
+`endif
 
   // +keep_going lets a run continue past disagreements, to see what the design does next
   int model_mismatches;
@@ -789,6 +894,9 @@ module tb_top;
     int    ring_index;
 
     cycle++;
+`ifdef HC_GATES_TOP
+    compare_netlist();
+`endif
     if (!rst_n) return;
 
     if (!bpu_ready && (ft_valid || apb_pready))
