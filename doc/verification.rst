@@ -874,3 +874,77 @@ record contents are not checked there. The full-size queue is covered in
 simulation, where ``hc_chk_ftq_rings`` and ``hc_chk_ftq_order`` check
 the ring, bitmap, order and train-once invariants in every cycle of every
 test, including ``pool_full``, which fills all 64 entries.
+
+Gate-level tests
+----------------
+
+Netlist beside the RTL
+~~~~~~~~~~~~~~~~~~~~~~
+
+The flow's synthesis removes the ``mon_*`` observation points, so the
+netlist cannot take the RTL's place in the top-level testbench.
+``make gates-top`` instead builds the testbench with the netlist as a
+second instance (``u_gates``) next to the RTL (``u_bpu``). Both instances
+are connected to the same input wires, so they see exactly the same
+stimulus in every cycle. The RTL is checked against the model as in any
+other test, and at the sample point of every cycle the netlist's outputs
+are compared with the RTL's:
+
+================================================  =================================
+Outputs                                           Compared
+================================================  =================================
+``bpu_ready``, ``ft_valid``, ``apb_pready``,      every cycle
+``apb_pslverr``
+``ft_tid``, ``ft_handle`` and the rest of the     when ``ft_valid`` is high
+fetch-target payload
+``apb_prdata``                                    when a read completes
+================================================  =================================
+
+The comparison starts in the first cycle with ``rst_n`` low, because
+before that the flops of both instances hold their power-up values. The
+first difference stops the test with a ``FAIL`` line that names the
+cycle, the port and both values.
+
+The script ``syn/gates_top.sh`` takes the netlist that ``make synth``
+writes under ``build/syn``, or the file named by ``HC_NETLIST``, and
+appends ``_netlist`` to the name of every module it declares, so the
+flat netlist becomes ``hc_bpu_top_netlist``. The netlist is simulated
+with the platform's cell models (``*RVT*.v`` and ``empty.v``) and the
+macro models of ``rtl/hc_bpu_macros.f``. The RTL instance is the default
+behavioral build, without ``HC_ASAP7``. The testbench code for the second
+instance sits under the define ``HC_GATES_TOP``, which only this build
+sets. The bound checkers bind to the RTL's module names, so they stay on
+the RTL instance and every one of them runs. None binds to the netlist.
+
+Verilator simulates two states, so every flop and every RAM word of the
+netlist starts from a random value, as in the RTL tests. The start from
+unknown values is the job of ``make gates`` in Icarus. The build compiles
+the generated code at ``-O1`` with two jobs. ``HC_NETLIST=rtl`` puts a
+renamed copy of the RTL, built with ``HC_ASAP7``, in the netlist's place.
+It must agree with the RTL in every cycle and checks the harness itself
+in minutes.
+
+``make gates-top`` runs two tests of the top-level list on the pair.
+``four_thread_c`` runs four programs with random mispredicts, replays,
+holds and overrides until each thread has retired 2,000 trace lines, so
+every thread trains its tables long after the initialization sweep.
+``reset_traffic`` asserts ``rst_n`` in the middle of four-thread traffic
+and reads ``ID`` in the first cycle after the reset ends.
+
+The pair has not yet been run on a netlist. With the renamed RTL copy in
+its place (``HC_NETLIST=rtl make gates-top``) both tests passed, with two
+build jobs on a loaded machine:
+
+=================  ========  =======  ======  =========  ===========
+Test               Seed      Cycles   Result  Run time   Peak memory
+=================  ========  =======  ======  =========  ===========
+``four_thread_c``  4         24,531   pass    14 s       9 MB
+``reset_traffic``  11        16,740   pass    10 s       9 MB
+=================  ========  =======  ======  =========  ===========
+
+The build took 19 minutes 30 seconds and at most 0.85 GB. To see the
+comparison fail, we put in a copy of the RTL that inverts bit 1 of
+``ft_next_pc`` on every block whose next PC has bits 6:1 equal to
+``0x2a``. ``four_thread_c`` stopped at cycle 1,181 with ``netlist
+differs from the RTL on ft_next_pc: RTL 10054, netlist 10056``.
+``reset_traffic`` passed on that copy.

@@ -49,9 +49,11 @@ echo "gates-top: $source, $(wc -l <<<"$modules") modules renamed"
 # The RTL instance is the default behavioral build. Only the netlist uses
 # the cell and macro models, which the default build never instantiates.
 macros=$(grep -v '^+' "$repo/rtl/hc_bpu_macros.f" | sed "s|^|$repo/|" | paste -sd ' ')
-extra="+define+HC_GATES_TOP -Wno-SPECIFYIGN $netlist $macros $(echo "$cells"/*RVT*.v) $cells/empty.v"
+extra="+define+HC_GATES_TOP -Wno-SPECIFYIGN --output-groups 64 $netlist $macros $(echo "$cells"/*RVT*.v) $cells/empty.v"
 # Verilator's default -Os is slow on the very large functions that a netlist
-# becomes, so the build compiles at -O1 and the one-time code at -O0.
+# becomes, so the build compiles at -O1 and the one-time code at -O0. By
+# default Verilator merges its output into one file per build job, and 64
+# smaller pieces keep the memory of each compiler run down.
 rm -f "$work"/logs/*.time
 status=0
 MAKEFLAGS="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" BUILD_DIR=$work JOBS=2 TB_TIME=1 TB_EXTRA="$extra" \
