@@ -28,7 +28,256 @@ pointer, count, state, grant, flush and similar). Every other line is data.
 so the same table and the same RTL always give the same draw. The fault for
 each line is drawn the same way from the operators that apply to it.
 
-====.. list-table::
+======================  ==================================================
+Operator                Change
+======================  ==================================================
+eq-to-ne, ne-to-eq      ``==`` and ``!=`` swapped
+lt-to-le, le-to-lt      ``<`` and ``<=`` swapped (comparisons only)
+gt-to-ge, ge-to-gt      ``>`` and ``>=`` swapped
+and-to-or, or-to-and    ``&&`` and ``||`` swapped
+band-to-bor             binary ``&`` becomes ``|``
+bor-to-band             binary ``|`` becomes ``&``
+xor-to-and              binary ``^`` becomes ``&``
+add-to-sub              binary ``+`` becomes ``-``
+sub-to-add              binary ``-`` becomes ``+``
+const-bit-flip          bit 0 of a constant inverted (``4'd8`` becomes ``4'd9``)
+invert-condition        ``if (c)`` becomes ``if (!(c))``
+======================  ==================================================
+
+The rows are appended to ``dv/mutants/mutants.tsv`` and to the table on this
+page, with the unit's own testbench as the default test (``dv/unit/ftq/run.sh``
+for hc_ftq). Units without one need ``--test`` with a top-level test command.
+A later draw only adds rows, and never draws a line that already has one.
+
+Running mutants
+---------------
+
+``make mutants`` runs the whole table with ``MUTANT_JOBS`` mutants at once
+(the core count by default) and fails unless every row ends as killed,
+equivalent or waived. It calls::
+
+   scripts/mutants.py run --jobs 8 --timeout 900
+
+``--id M007,M012`` runs a few rows. Every test command is first run once on
+an unmutated copy of the working tree (the baseline). If a baseline fails,
+the rows under that test are marked ``baseline-fail`` and the run fails.
+Each mutant is then copied to ``build/mutants/<id>``, linted with Verilator
+and run with its test from the root of the copy. A row is found by its old
+text, and where that text appears more than once, the copy nearest to the
+recorded line is taken.
+
+The unit testbenches in the copies build their generated C++ with
+``-O0``, passed to Verilator's make through ``MAKEFLAGS``. The top-level
+testbench keeps ``-O2``, because ``dv/run_tests.sh`` passes it after
+those flags. Every copy compiles through ccache where it is installed,
+with one cache in ``build/ccache``, so a copy recompiles only the C++ that
+its fault changed. A row's top-level tests stop at the first failure that
+is not a known failure (``STOP_AT_FAIL``), because that failure already
+kills the row.
+
+==============  ==============================================================
+Verdict         Meaning
+==============  ==============================================================
+killed          The test exited with an error. A cycle watchdog in the testbench
+                counts, because it fails the test.
+equivalent      The test passed, the row is marked equivalent and its proof
+                passed (see below).
+waived          The test passed and the row carries a written waiver.
+survived        The test passed with the fault in place, or a proof did not pass.
+no-build        Lint failed, or the test's build reported the mutated line.
+timeout         The wall-clock limit (``--timeout``) ran out. This is not a kill.
+baseline-fail   The test fails without the fault, so the mutant is not judged.
+line-gone       The row's old text is no longer in its file.
+==============  ==============================================================
+
+Only the first three pass. A ``line-gone`` row is reported by name and fails
+the run until it is taken out of the table, which is the one edit besides a
+row that does not build that the table allows. Verdicts go to
+``build/mutants/results.tsv``, which is not committed, and ``--record``
+copies them into the result column below.
+
+Survivors
+---------
+
+A survivor gets a new test, or is proved equivalent to the original. The
+``waiver`` column of ``dv/mutants/mutants.tsv`` holds the reason for every
+exception. A reason that begins with ``equivalent`` makes the run prove the
+row. Any other reason is a waiver, and at most two rows may carry one.
+
+The first run of the table started three minutes before the table was
+committed. The committed table is the file that was drawn, unchanged, and
+the verdicts below come from runs after the commit. The first run left 11
+survivors, handled as follows.
+
+=====  ========================================================================
+Id     Handling
+=====  ========================================================================
+M019   Killed by the new hc_upd unit test ``equal``. It retires a mispredicted
+       taken jump beside a BTB entry whose two slots hold one offset, and
+       checks that slot 1 is replaced.
+M028   Killed by the top-level ``apb`` test, which reads a counter's low
+       word, writes its high word, reads ``ID`` and then expects the latched
+       high word.
+M030   Killed by the top-level ``apb`` test, which writes a counter's high
+       word right after reset and reads it back before any low-word read.
+M009   Waived. The fetch side may start its round robin at any thread after
+       reset, and the testbench predicts only each thread's program order.
+M010   Waived. ``ft_tid`` is undefined while ``ft_valid`` is low.
+       ``pres_tid_f1`` is reloaded on the first clock after reset, while
+       ``pres_valid_f1`` still holds ``ft_valid`` low.
+M001   Proved equivalent. ``train_cut_valid_q`` is reloaded on the first clock
+       after reset, and until then ``train_valid_u2`` is low.
+M002   Proved equivalent. ``rec_valid_q`` of an entry is read only while the
+       entry is allocated, and allocation clears it.
+M005   Proved equivalent. The reset of a pure data register.
+       ``fl_handle_u1`` is read only under ``fl_valid_u1``.
+M006   Proved equivalent. The reset of a pure data register.
+       ``rt_handle_u1`` is read only under ``rt_valid_u1``.
+M008   Proved equivalent. The reset of a pure data register. ``taken_q`` of
+       an entry is read only while the entry is allocated, and allocation
+       clears it.
+M027   Proved equivalent. An unreachable case arm of the hc_ghr repair
+       (slot 1 without slot 0), and even there bit 2 of ``repair_bits`` is
+       written to the history only for a repair count of 3, while this arm
+       has a count of 2.
+=====  ========================================================================
+
+Equivalence proofs
+------------------
+
+Every proof is a SymbiYosys job in ``dv/mutants/proofs``, one per unit
+(``hc_ftq.sby``, ``hc_ghr.sby``, ``hc_upd_tage_slot.sby``, ``hc_btb.sby``,
+``hc_btb_slots.sby``). The script copies the unit, applies the
+fault, renames the module to ``<unit>_mutant`` and runs the job with the
+committed unit beside it. It then runs the same job once for every refuting
+change named in the job's first lines (``# refute: old ==> new``). Each of
+those must end with a counterexample, which shows that the job can fail. A
+proof that ends unknown, times out or does not build leaves the row a
+survivor. To run one row::
+
+   scripts/mutants.py run --id M002
+
+Both copies start from the same power-up contents, because only the
+mutated line differs between them. The reset is a free input from then on,
+so the proofs also cover a reset in mid-traffic.
+
+hc_ftq
+~~~~~~
+
+``fv_ftq_miter.sv`` drives both copies of the full-size unit with the same
+inputs and proves by k-induction (depth 2, smtbmc with bitwuzla) that
+every output agrees whenever its consumer reads it. The RAMs are replaced by
+a model that returns zero, and their pins are compared instead, the read
+and write addresses and the write data only under their enables. A real RAM
+returns the same words to both copies when their enabled accesses agree, and
+no RAM output feeds back into the unit's state, so this is enough.
+
+The outputs are compared as their consumers read them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 25 40
+
+   * - Outputs
+     - Compared only when
+     - Consumer
+   * - ``ft_*`` other than ``ft_valid``
+     - ``ft_valid``
+     - Fetch unit. The fields are undefined while ``ft_valid`` is low.
+   * - ``repair_*`` other than ``repair_valid``
+     - ``repair_valid``
+     - hc_arb, hc_ghr, hc_ras and hc_tage act only on ``repair_valid``.
+   * - ``train_*`` other than ``train_valid_u2``
+     - ``train_valid_u2``
+     - hc_upd reads the packet only under ``train_valid_u2``.
+   * - ``alloc_handle_s3``, ``thread_entries``, ``err_*`` and the three valids
+     - always
+     -
+
+The induction needs the following invariant, which the job proves along
+with the outputs. Every register of the two copies agrees, except for
+these:
+
+* ``fl_handle_u1`` and ``rt_handle_u1`` agree only while ``fl_valid_u1``
+  and ``rt_valid_u1`` are set.
+* ``train_tid_q`` to ``train_rec_valid_q`` and ``rec_forward_u2`` agree
+  only while ``train_valid_q`` is set.
+* An entry's ``taken_q`` and ``rec_valid_q`` agree only while the entry is
+  allocated (its ``free_q`` bit is clear).
+
+Undefined constants in the elaborated design are set to zero in both
+copies alike. One job covers M001, M002, M005, M006 and M008. The refuting
+change resets ``fl_valid_u1`` to 1, and the base case rejects it on the
+first clock.
+
+hc_ghr
+~~~~~~
+
+In hc_ghr the two copies hold the same state whenever they start equal, so
+``hc_ghr.sby`` proves that invariant directly. Every register output of
+both copies is cut into a shared input (``expose -dff -cut``), and the value
+that each register loads becomes an output. A bounded check of two steps
+from a zero power-up then compares every next-state value and every output
+of the two copies for any shared state and any inputs. Passing it means that
+equal states always lead to equal states, which is an unbounded proof of
+equivalence. The history buffers are registers like any other here, so they
+are compared bit for bit although no port reads them.
+
+The refuting change inverts the top bit pushed by the three-bit repair
+(``3'b111``), and the check rejects it at the second step. The job also
+reads the unit's submodules from ``rtl/core``, so it runs unchanged on the
+version of hc_ghr with folded histories.
+
+hc_upd_tage_slot
+~~~~~~~~~~~~~~~~
+
+The unit is combinational, so ``hc_upd_tage_slot.sby`` builds a miter of
+the two copies and checks one step for any inputs. The refuting change
+drops the counter's decrement, and the check rejects it at once.
+
+hc_btb
+~~~~~~
+
+``hc_btb.sby`` works like the hc_ghr job. Every register of both copies is
+cut into a shared input, and a two-step check compares every next-state
+value and every output. The way RAMs are replaced by a bare read register
+(``fv_ram_cut.v``), which the cut turns into a free word shared by both
+copies. This is enough because the RAM read enable and row are outputs of
+hc_btb, which the check compares, and the write pins come straight from
+its inputs. The refuting change sets bit 0 of the window target's miss
+value, and the check rejects it.
+
+hc_btb_slots
+~~~~~~~~~~~~
+
+The unit is combinational. ``fv_btb_slots_miter.sv`` drives both copies
+with the same inputs and compares every output for one step, except that
+the type of the second block slot must agree only while that slot is
+taken, because hc_ras, its only reader, looks at it for a taken slot
+alone. The refuting change gives the second slot the type of the first,
+and the check rejects it.
+
+Rows of the tagged-table units
+------------------------------
+
+Eight rows (M031 to M038) were drawn in the tagged-table units once
+their tests passed. hc_ghr_fold_push has no candidate line, because its
+logic sits in declarations. The draw picked the line and fault of M027 a
+second time as M035, and the hc_ghr proof covers it the same way. M037
+widens the zero-extended decrement in a subtraction whose result is cut
+to the three-bit counter, so every result bit is unchanged, and it is
+proved equivalent. The other six are killed by their tests.
+
+Rows of the BTB and return-stack units
+--------------------------------------
+
+Ten rows (M039 to M048) were drawn later in the units that had none, five
+in control logic and five in data: three in hc_btb, two each in
+hc_btb_slots and hc_ras, and one each in hc_ras_restore, hc_tage and
+hc_upd_tage. hc_ghr_fold_push again has no candidate line. Each unit's
+test command was chosen before the draw:
+
+.. list-table::
    :header-rows: 1
    :widths: 20 45 35
 
@@ -51,27 +300,12 @@ each line is drawn the same way from the operators that apply to it.
      - The tests of M038
      - ``TAGE_EN`` toggled, training on four threads
 
-The tagged-table units reuse the commands of earlier rows, so a whole run
-needs no extra baseline for them.
-
 Two rows cannot change what the block does. M040 starts the window-target
 mux from a 95-bit zero, which is cut to the 94-bit variable. M042 gives an
-invalid second block slot the jump type instead of 0, and the only reader
-of that field, hc_ras, looks at it for a taken second slot alone. Both
-carry an equivalence reason, and the ``hc_btb`` and ``hc_btb_slots`` jobs
-above prove them. The proof step of the script, run alone on each row,
-passed with its refuting change rejected (11 s for M040, 6 s for M042).
-
-The first run of the ten rows (``scripts/mutants.py run --id M039,...,M048
---jobs 2`` with ``JOBS=1``) was made on a machine shared with other
-builds. Its five baselines took 593 to 809 s, almost all of it the
-Verilator build of the testbench, which every row repeats. M039 was
-killed after 1,685 s. M040 reached the 1,800 s wall-clock limit before its
-test had finished, which is no kill, so it has no verdict from a full
-run yet. The run was stopped while the testbench of M041 and M042 was
-still building after 20 minutes, because every row was heading for the
-same limit. M041 to M048 have no verdict yet, and their result below
-reads ``not run``.
+invalid second block slot the jump type instead of 0, and hc_ras, the
+only reader of that field, looks at it for a taken second slot alone. Both
+carry an equivalence reason and are proved by the ``hc_btb`` and
+``hc_btb_slots`` jobs above.
 
 Results
 -------
@@ -81,22 +315,16 @@ took 17 min 0 s with eight jobs on an eight-core machine. Each proof
 with its refuting run took one to two minutes, on top of the row's
 test.
 
-The rows M001 to M038 come from that run, and M039 and M040 from the
-first run of the new rows.
-
 =============  =====
 Verdict        Rows
 =============  =====
-killed         29
+killed         28
 equivalent     8
 waived         2
-timeout        1
-not run        8
 =============  =====
 
 The proved rows are M001, M002, M005, M006, M008, M027, M035 and M037,
-and the waived rows are M009 and M010. M040 timed out, and M041 to M048
-are not run yet.
+and the waived rows are M009 and M010.
 
 Mutants
 -------
@@ -426,7 +654,7 @@ Mutants
      - ``if (!(!rst_n)) begin``
      - control
      - ``dv/run_tests.sh 'btb_sets|pred_en'``
-     - killed
+     - not run
    * - M040
      - rtl/core/hc_btb.v
      - 261
@@ -434,7 +662,7 @@ Mutants
      - ``win_target_mux = {95{1'b0}};``
      - data
      - ``dv/run_tests.sh 'btb_sets|pred_en'``
-     - timeout
+     - not run
    * - M041
      - rtl/core/hc_btb.v
      - 265
