@@ -922,6 +922,10 @@ mispredicts as not taken and training rewrites only its type and RVC bits.
 Results
 ~~~~~~~
 
+Measured by ``make coverage`` inside ``.ci/run`` on the tree of this
+release, over the 99 top-level tests that pass (the two known failures
+leave no data file).
+
 .. list-table::
    :header-rows: 1
 
@@ -930,17 +934,36 @@ Results
      - Total
      - Share
    * - Lines
-     - 570
-     - 570
+     - 822
+     - 822
      - 100%
    * - Branches
-     - 274
-     - 274
-     - 100%
+     - 427
+     - 428
+     - 99.8%
 
-Before the added tests and exclusions, 15 of the 393 RTL points were never
-reached, 3 of them branches. ``make coverage`` took 1 minute 47 seconds on eight cores from a clean
-build, and close to four minutes while other builds shared the machine.
+The branch not taken is the ``then`` arm at ``hc_upd_tage_slot.v`` line
+78. The toggle figures of the gated modules, after the exclusions:
+
+================  ==========  ======
+Module            Toggles     Share
+================  ==========  ======
+hc_btb_slots      1338/1346   99.4%
+hc_ghr_fold_push  3480/3480   100%
+hc_ghr_fold_tree  1664/1664   100%
+hc_ras_restore    546/546     100%
+hc_tage_hash      1552/1552   100%
+hc_tage_pred      2270/2280   99.6%
+hc_upd_tage       3926/4126   95.2%
+hc_upd_tage_slot  2418/2464   98.1%
+================  ==========  ======
+
+The unhit points of the gated modules are listed in the report (mostly
+bits 21:8 of the field masks of hc_upd_tage and a few wires of the
+allocation choice in hc_upd_tage_slot). They were not analysed one by
+one, because every gated module is above the gate. The modules outside
+the gate are reported too and were not analysed; the lowest is hc_regs
+at 64.1%.
 
 Formal proofs
 -------------
