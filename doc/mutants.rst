@@ -310,21 +310,24 @@ carry an equivalence reason and are proved by the ``hc_btb`` and
 Results
 -------
 
-The last run of the whole table (``make mutants`` inside ``make ci``)
-took 17 min 0 s with eight jobs on an eight-core machine. Each proof
-with its refuting run took one to two minutes, on top of the row's
-test.
+The verdicts below come from the last run of the whole table
+(``make mutants`` inside ``.ci/run``), on a clean clone restricted to two
+cores, where it took 78 min (4,660 s) with two jobs. A row whose test is
+a top-level command took 110 to 360 s there, most of it the rebuild of
+the testbench, and a proof with its refuting run took a few seconds to
+two minutes on top of the row's test.
 
 =============  =====
 Verdict        Rows
 =============  =====
-killed         28
-equivalent     8
+killed         36
+equivalent     10
 waived         2
 =============  =====
 
-The proved rows are M001, M002, M005, M006, M008, M027, M035 and M037,
-and the waived rows are M009 and M010.
+The proved rows are M001, M002, M005, M006, M008, M027, M035, M037, M040
+and M042, and the waived rows are M009 and M010. Every row of the BTB and
+return-stack units other than M040 and M042 is killed by its test.
 
 Mutants
 -------
@@ -654,7 +657,7 @@ Mutants
      - ``if (!(!rst_n)) begin``
      - control
      - ``dv/run_tests.sh 'btb_sets|pred_en'``
-     - not run
+     - killed
    * - M040
      - rtl/core/hc_btb.v
      - 261
@@ -662,7 +665,7 @@ Mutants
      - ``win_target_mux = {95{1'b0}};``
      - data
      - ``dv/run_tests.sh 'btb_sets|pred_en'``
-     - not run
+     - equivalent
    * - M041
      - rtl/core/hc_btb.v
      - 265
@@ -670,7 +673,7 @@ Mutants
      - ``win_type_mux   = win_type_mux & ({6{select_s1[n]}} & way_win_type[6*n+:6]);``
      - data
      - ``dv/run_tests.sh 'btb_sets|pred_en'``
-     - not run
+     - killed
    * - M042
      - rtl/core/hc_btb_slots.v
      - 107
@@ -678,7 +681,7 @@ Mutants
      - ``assign slot_type[5:3] = slot_valid[1] ? branch_type[second_phys] : 3'd1;``
      - control
      - ``dv/run_tests.sh 'slot1_flush|window_loop|ras_call_return'``
-     - not run
+     - equivalent
    * - M043
      - rtl/core/hc_btb_slots.v
      - 115
@@ -686,7 +689,7 @@ Mutants
      - ``assign second_cond = slot_valid[1] || (slot_type[5:3] == HC_TYPE_COND);``
      - data
      - ``dv/run_tests.sh 'slot1_flush|window_loop|ras_call_return'``
-     - not run
+     - killed
    * - M044
      - rtl/core/hc_ras.v
      - 195
@@ -694,7 +697,7 @@ Mutants
      - ``end else if (s1_hit || pop_s1) begin``
      - control
      - ``dv/run_tests.sh 'ras_call_return|ras_wrong_path|ras_overflow'``
-     - not run
+     - killed
    * - M045
      - rtl/core/hc_ras.v
      - 120
@@ -702,7 +705,7 @@ Mutants
      - ``assign repair_branch = (repair_kind == HC_FLUSH_MISPREDICT) || repair_taken;``
      - data
      - ``dv/run_tests.sh 'ras_call_return|ras_wrong_path|ras_overflow'``
-     - not run
+     - killed
    * - M046
      - rtl/core/hc_ras_restore.v
      - 44
@@ -710,7 +713,7 @@ Mutants
      - ``assign return_low = {1'b1, end_offset} + (taken_rvc ? 5'd1 : 5'd2);``
      - control
      - ``dv/run_tests.sh 'ras_call_return|ras_wrong_path|ras_overflow'``
-     - not run
+     - killed
    * - M047
      - rtl/core/hc_tage.v
      - 260
@@ -718,7 +721,7 @@ Mutants
      - ``valid_s2           <= 1'b1;``
      - control
      - ``dv/run_tests.sh 'single_period20|single_quicksort|four_thread_a|override_cost|provider_t4'``
-     - not run
+     - killed
    * - M048
      - rtl/core/hc_upd_tage.v
      - 67
@@ -726,6 +729,6 @@ Mutants
      - ``& (entry[HC_TE_TID_LSB+:HC_TID_W] != train_tid_u2);``
      - data
      - ``dv/run_tests.sh 'write_wait_aging|age_meet|tage_en'``
-     - not run
+     - killed
 
 .. mutant table end

@@ -1269,12 +1269,17 @@ has ended by cycle 1,037.
 No packet was dropped and 126 blocks were overridden by the tagged
 tables, which learn the conditional's period of four.
 
-This testbench has not yet been run on a netlist. The last netlist was
-run with the earlier testbench, which restarted thread 0 only, and
-failed after the restart with ``ft_valid`` unknown. The cause, a tagged
-write valid in ``hc_upd_tage`` not qualified by the training valid, has
-been fixed in the RTL since, and the netlist of that RTL has not been
-simulated.
+On the netlist of this release (``make synth``) the test fails. Reset
+and the sweep are clean, and threads 0 and 1 deliver one block each, but
+``ft_valid`` is unknown from cycle 1,049 on. The simulation took 630 s.
+A trace back through the netlist found the cause in the synthesized
+tagged write valid of ``hc_upd_tage``. The RTL qualifies it with
+``train_valid_u2``, but in the gates a 0 on that valid does not mask the
+unknown read data of the never-written snapshot RAM, so the write
+buffer's count and pointers go unknown during the sweep, and from there
+the grant stall, the grant and ``ft_valid``. The function is unchanged,
+so this is pessimism of four-state simulation that silicon cannot show.
+The README lists it with the proposed fix.
 
 Netlist beside the RTL
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1329,8 +1334,10 @@ every thread trains its tables long after the initialization sweep.
 ``reset_traffic`` asserts ``rst_n`` in the middle of four-thread traffic
 and reads ``ID`` in the first cycle after the reset ends.
 
-The pair has not yet been run on a netlist. With the renamed RTL copy in
-its place (``HC_NETLIST=rtl make gates-top``) both tests passed, with two
+The pair has not yet run on a real netlist. On the netlist of this
+release, Verilator's front end was still running after more than an hour
+on a shared machine when the work had to stop, so there is no result.
+With the renamed RTL copy in its place (``HC_NETLIST=rtl make gates-top``) both tests passed, with two
 build jobs on a loaded machine:
 
 =================  ========  =======  ======  =========  ===========

@@ -22,6 +22,15 @@ and the target is ASAP7 at 333 MHz.
                                                  +----------+
 ```
 
+This is release 1.0. Every feature below runs at the top level and agrees
+bit for bit with the reference model, and targets 1, 3 and 4 are met.
+Target 2 is met over the whole trace suite but missed on two traces
+(Known issue 1). The full-size design synthesizes with positive slack on
+every path, but its netlist fails the gate-level test from unknown state
+(Known issue 14), and the netlist has not yet run a top-level test
+(Known issue 15). Two of the eight units have been laid out to
+sign-off, and `make pnr` fails on the others (Known issue 6).
+
 ## Features
 
 Every part below runs at the top level against the reference model:
@@ -70,23 +79,37 @@ reference model self-test, a replay check of the committed traces, the
 unit testbenches of hc_ghr, hc_ftq, hc_upd and hc_upd_tage, and the
 top-level tests) side by side with `make formal` (SymbiYosys), then
 `make coverage` and `make mutants`. Every step uses one job per core
-(`JOBS`, `MUTANT_JOBS`). CI calls it through `.ci/run`.
-On a clean clone with an empty `HOME`, `.ci/run` took 28 minutes on
-eight cores, and `make mutants` took 17 of those minutes. It has not been
-timed on two cores. An earlier
-run used about 190 CPU minutes in all, which is roughly 95 minutes on
-two cores.
-`make synth` (synthesis and timing with the OpenROAD flow scripts in
-`$FLOW_HOME`), `make gates` (a reset test of the synthesized netlist in
-Icarus) and `make pnr` (the gate-level test, then place and route of every
-unit) run outside CI and take hours.
+(`JOBS`, `MUTANT_JOBS`). CI calls it through `.ci/run`, which installs
+ccache from Debian. Every Verilator build of `make ci` compiles through
+ccache with its cache in `build/ccache`, so a mutant copy recompiles only
+the C++ that its fault changed, and a mutant's top-level tests stop at
+their first failure that is not a known failure.
+
+A clean clone restricted to two cores (`taskset`, empty `HOME`) passed
+`.ci/run` in 124 minutes: 198 passed, 0 failed, 2 known failures, every
+proof passed, coverage met, and every mutant killed, proved or waived.
+Of that time `make mutants` took 78 minutes and `make coverage` about 27.
+That is above the 80 minutes we aim for and above CI's limit of 120
+minutes (Known issue 17). On eight cores `.ci/run` took 28 minutes in the
+previous release, before the ten new mutant rows and toggle coverage; it
+has not been timed on eight cores since.
+
+Sign-off runs outside CI and takes hours:
+
+| Target | What it does |
+|---|---|
+| `make synth` | synthesis of the full-size design with the OpenROAD flow scripts in `$FLOW_HOME`, and slow-corner timing before placement |
+| `make gates` | the netlist of `make synth` from unknown state in Icarus, with traffic on all four threads (`GATES_NETLIST` names another netlist) |
+| `make gates-top` | two top-level tests with the netlist of `make synth` beside the RTL in Verilator, every output compared in every cycle (`HC_NETLIST` names another netlist) |
+| `make pnr` | `make gates`, then place and route of every unit (`HC_UNITS` picks a subset, `NUM_CORES` sets the threads of each step) |
 
 A test that fails and is listed in `dv/tests/known_failures.txt` is
 reported as a known failure with its reason and does not fail the run.
 Every listed test is also in Known issues below.
 
 Tools: Verilator 5.052, Yosys with slang, slang, SymbiYosys with yices and
-bitwuzla, g++ and Python 3, all on the machine image. The workload traces
+bitwuzla, Icarus Verilog 13, the OpenROAD flow scripts, g++ and Python 3,
+all on the machine image, and ccache from Debian. The workload traces
 in `dv/tests/cases/traces` were built with `gcc-riscv64-unknown-elf` and
 run on QEMU user mode (`qemu-riscv64`), because Spike is not served here.
 `dv/scripts/build_traces.sh` rebuilds them.
@@ -147,93 +170,147 @@ The window at 0x10020 holds six branches and an entry keeps two, so the
 return at 0x10030 and the jump at 0x1003c keep replacing each other. The
 rest come from recursion deeper than 16.
 
+## Sign-off
+
+### Synthesis
+
 Synthesis of the full-size design at the slow corner, ideal clock and
-wires (`make synth`):
+wires (`make synth`, on the RTL of this release):
 
 | Figure | Value |
 |---|---|
-| Standard cells | 245,333 (40,112 of them buffers added before timing) |
+| Standard cells | 248,858, and 41,128 buffers added by the flow's gain buffering before timing |
 | Macros | 137 (124 fakeregfile_128x64, 13 fakeregfile_64x64) |
-| Area | 67,676 um² (29,802 standard cells, 37,874 macros) |
-| Worst setup slack at 3.0 ns | +990 ps (override restore into a return stack), total negative slack 0 |
-| s1 to s0 loop | +1,523 ps |
-| s1 TAGE hash to tagged RAM address | +2,018 ps |
-| s2 TAGE compare and final block | +1,112 ps |
-| s3 override restore of history, folds and return stack | +990 ps |
-| s3 override into the arbiter PC | +1,192 ps |
-| Flush refold | +1,345 ps |
-| u2 tagged training | +1,168 ps |
+| Area | 68,101 um² (30,227 standard cells, 37,874 macros) |
+| Worst setup slack at 3.0 ns | +966 ps (s1 thread select into the bimodal RAM address), total negative slack 0 |
+| s1 to s0 loop | +1,520 ps |
+| s1 TAGE hash to tagged RAM address | +1,964 ps |
+| s2 TAGE compare and final block | +1,175 ps |
+| s3 override kill | +2,099 ps |
+| s3 override restore of history, folds and return stack | +1,004 ps |
+| s3 override into the arbiter PC | +1,306 ps |
+| Flush refold | +2,438 ps |
+| s1 fold update and outgoing bits | +1,287 and +1,609 ps |
+| u2 tagged training and other training | +1,277 and +1,009 ps |
+| Write-buffer row compares, FTQ flush and free, registers | +1,053, +1,165 and +1,057 ps |
 
-These figures have no wire delay and an ideal clock, and the flow's
-pre-placement buffering was added to the nets that Yosys leaves
-unbuffered. They are not sign-off figures. The routed figures below come
-from `make pnr`, which lays out one unit at a time. The table predates
-this release's RTL changes (the shared tagged write port, the window-loop
-insertion and the allocation exception), and their timing has not been
-measured. A later synthesis with the same configuration, made for the
-gate-level test from the RTL before those changes, gave 248,979 cells,
-and the difference to the table was not looked into.
-Synthesis took 39 minutes with three cores, most of it in ABC.
+No path has negative slack, so no RTL change or timing exception was
+needed. These figures have no wire delay and an ideal clock. They are not
+sign-off figures; the routed unit figures below are.
 
-### Gate-level reset test
+The cell counts are taken before the gain buffering, which the flow adds
+to the nets that Yosys leaves unbuffered (resets and the shared RAM
+address, data and mask nets). The table of the previous release gave
+245,333 cells for the RTL before the shared tagged write port, the
+window-loop insertion and the allocation exception, and read that count
+as including its 40,112 buffers, which was wrong. This run, on the RTL
+with those changes, gives 248,858 cells, 3,525 (1.4%) more. A netlist
+made during the previous release for the gate-level test gave 248,979
+cells, but the RTL it was made from was not recorded. Neither earlier
+netlist was kept, so the growth has not been split between the changes.
+Synthesis took about three hours on a shared
+machine, nearly all of it in ABC.
+
+### Gate-level tests
 
 `make gates` simulates the netlist of `make synth` in Icarus with the
 platform's ASAP7 cell models (`*RVT*.v` and `empty.v` from
 `$FLOW_HOME/platforms/asap7/verilog/stdcell`) and the macro models of
 `rtl/hc_bpu_macros.f`. Nothing is initialized, so every flop and every RAM
 word starts unknown. The testbench (`dv/gates/tb_gates.v`) holds `rst_n`
-low for ten cycles with every input at zero. From the first cycle after
-reset it checks in every cycle that the control outputs `bpu_ready`,
-`ft_valid`, `apb_pready` and `apb_pslverr` are known. It reads `ID`,
-polls `STATUS` until the initialization sweep has ended, then restarts
-thread 0 and expects its first fetch-target block at the restart PC with a
-known payload.
+low with every input at zero, reads `ID`, polls `STATUS` until the
+initialization sweep has ended, then restarts all four threads and runs
+1,500 cycles of traffic on a small looping program, with fetch
+backpressure and holds, mispredicts, replays, and resolves and retires in
+order, so the tables are trained. It checks in every cycle that the
+control outputs `bpu_ready`, `ft_valid`, `apb_pready` and `apb_pslverr`
+are known, and on every transferred block that the payload is known and
+the start PC is the expected one. At the end it reads the retired and
+mispredict counters, `PROTO_ERR` and `STATUS`. On the RTL in Icarus the
+test passes in 2,597 cycles.
 
-| Phase | Result |
+| Phase, netlist of this release | Result |
 |---|---|
 | Reset, `bpu_ready` high 3 cycles after `rst_n` | every control output known |
 | `ID` read, sweep polled through `STATUS` | `ID` correct, sweep ended by cycle 1,037 |
-| Restart of thread 0 | fails: `ft_valid` unknown from cycle 1,048 (Known issue 14) |
+| Restart of the four threads and traffic | fails: `ft_valid` unknown from cycle 1,049 (Known issue 14) |
+
+The netlist run took 630 s of simulation.
+
+`make gates-top` builds the top-level testbench in Verilator with the
+netlist as a second instance beside the RTL. Both get the same inputs in
+every cycle, the RTL is checked against the model as in every test, and
+every output of the netlist is compared with the RTL's in every cycle
+(control outputs always, the fetch-target payload while `ft_valid` is
+high, `apb_prdata` when a read completes). It runs `four_thread_c` (four
+programs with mispredicts, replays, holds and overrides, 2,000 retired
+trace lines per thread) and `reset_traffic` (a reset in mid-traffic).
+Every bound checker stays on the RTL instance, and none binds to the
+netlist. Verilator simulates two states, so the netlist's flops and RAM
+words start from random values, as in the RTL tests.
+
+On the netlist of this release the build did not finish in the time
+left: Verilator's front end alone ran for over an hour on the 250,000
+cells of the netlist, on a machine shared with other runs, so the test
+has no result yet (Known issue 15). With a renamed copy of the RTL in the
+netlist's place (`HC_NETLIST=rtl make gates-top`), which checks the
+harness itself, both tests pass, and a copy with one output bit inverted
+on some blocks fails `four_thread_c` at the first such block.
 
 ### Place and route
 
 The top level synthesizes to about 250,000 cells, six times the 40,000
 up to which a block is laid out whole, so `make pnr` lays out the units
-one at a time. Every unit is built from one
-configuration, `syn/pnr.mk` with the unit named by `HC_UNIT`, and one SDC,
-`syn/pnr.sdc`. The SDC has the 3,000 ps clock and on every other port a
-maximum delay of 600 ps and a minimum of 50 ps, in and out, counted from
-the clock at one of the unit's own flops. A unit's `rst_n` is the
-synchronized reset, so it gets recovery and removal checks like any other
-input. Two units pass 40,000 cells at full size and are laid out smaller:
+one at a time. Every unit is built from one configuration, `syn/pnr.mk`
+with the unit named by `HC_UNIT`, and one SDC, `syn/pnr.sdc`. The SDC has
+the 3,000 ps clock and on every other port a maximum delay of 600 ps and
+a minimum of 50 ps, in and out, counted from the clock at one of the
+unit's own flops. A unit's `rst_n` is the synchronized reset, so it gets
+recovery and removal checks like any other input. The flow repairs hold
+to a margin of 20 ps (`HOLD_SLACK_MARGIN`) rather than zero, because it
+repairs on estimated parasitics and the routed ones move fast-corner hold
+and removal slack by some tens of ps; this is what keeps the removal
+checks of `rst_n`, a port with thousands of flops on it, positive at the
+fast corner. Three units pass 40,000 cells at full size and are laid out
+smaller:
 
 | Unit | Full size | Cells at full size | Laid out at |
 |---|---|---|---|
-| hc_ghr | 1,024-bit history per thread, lengths up to 640 | 103,231 | 256-bit history, lengths 5, 11, 25, 57, 127, 190 and 252 |
+| hc_ghr | 1,024-bit history per thread, lengths up to 640 | 103,231 | 256-bit history, lengths 5, 11, 25, 57, 127, 190 and 252 (35,890 cells) |
 | hc_ftq | 64 entries, 32 per thread | 41,570 | 32 entries, 16 per thread (39,506 cells) |
+| hc_ras | 16 entries per thread | 46,572 | 8 entries per thread, `PTR_W` = 3 (23,826 cells) |
 
-hc_ras also synthesizes to 46,572 cells, but it has no size parameters
-yet. `syn/check_pnr.py` reads the routed report of a unit and the router's
+`syn/check_pnr.py` reads the routed report of a unit and the router's
 DRC report, and fails the unit on any unrouted net, any violation left by
-the detailed router, negative setup or hold slack at the slow (WC) or fast
-(BC) corner, or a report that is missing or cannot be parsed. Timing is
-taken from the routed design with extracted parasitics and a propagated
-clock. `build/pnr/summary.txt` collects the verdicts.
+the detailed router, negative setup or hold slack at the slow (WC) or
+fast (BC) corner, or a report that is missing or cannot be parsed. Timing
+is taken from the routed design with extracted parasitics and a
+propagated clock. `build/pnr/summary.txt` collects the verdicts.
 
-Routed units, measured by `syn/pnr.sh` (the unit half of `make pnr`)
-with `HC_UNITS` naming the unit and `NUM_CORES=1`. Cells are logic cells
-without fillers, tap cells and decaps, and slack is in ps. hc_arb took
-27 minutes.
+Every figure below was measured by `syn/pnr.sh` (the unit half of
+`make pnr`) with `HC_UNITS` naming the unit, on the RTL of this release.
+Cells are logic cells without fillers, tap cells and decaps, and slack is
+in ps. A unit that did not reach the end of detailed routing shows the
+figures of global routing (WC setup and the count of WC hold violations,
+estimated wires), which are not sign-off figures.
 
 | Unit | Cells | Area (um²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Result |
 |---|---|---|---|---|---|---|---|---|
 | hc_arb | 2,243 | 275 | +458.2 | +43.5 | +1,177.0 | +35.8 | 0 | pass |
+| hc_regs | 10,341 | 1,318 | +843.5 | +50.9 | +1,358.2 | +39.3 | 0 | pass |
+| hc_ras (8 entries) | 23,826 | | +1,089 (global route) | 0 violations | | | 4,039 after two passes | fail, detailed routing not finished |
+| hc_btb | 7,877 and 64 macros | | +310 (global route) | 0 violations | | | | fail, detailed router out of memory |
+| hc_tage | 8,493 and 60 macros | | +374 (global route) | 0 violations | | | | fail, detailed router out of memory |
+| hc_upd | 31,721 | | +259 (global route) | 0 violations | | | | fail, detailed routing not finished |
+| hc_ghr | 35,890 | | +571 (global route) | 0 violations | | | | fail, detailed routing not run |
+| hc_ftq | 39,506 | | | | | | | fail, global routing congested |
 
-The other seven units have no routed result yet (Known issue 6).
-
-A path between two units is checked here only as two halves against the
-port budgets, so the unit results do not cover the paths that cross units.
-`make synth` times those at the top level, without wires.
+hc_arb took 27 minutes and hc_regs 2 h 25 min, 1 h 41 min of it in
+detailed routing, on a machine shared with other runs. Known issue 6
+gives the reasons for the other units. A path between two units is checked here
+only as two halves against the port budgets, so the unit results do not
+cover the paths that cross units. `make synth` times those at the top
+level, without wires.
 
 ## Verification
 
@@ -245,16 +322,20 @@ of order, injects every flush kind and retires in order. Every grant,
 tagged-table read row, override, fetch-target block and table write is
 compared with the model in cycle order. Bound checkers (`dv/checkers`)
 hold the handshake, credit, write-buffer, wait-bound, fold, provider and
-train-once invariants. The test list and the cover points are in
-`doc/verification.rst`.
+train-once invariants. The four unit testbenches (hc_ghr, hc_ftq, hc_upd
+and hc_upd_tage) were written from the specification without reading
+the RTL of their unit, with expected values from the model's training
+rules or from models of their own. The test list and the cover points
+are in `doc/verification.rst`.
 
 | Check | Result | Measured by |
 |---|---|---|
-| Top-level tests, bit-exact against the model | 98 passed, 2 known failures (Known issue 1) | `dv/run_tests.sh`, part of `make test` |
-| Unit tests (hc_ghr, hc_ftq, hc_upd, hc_upd_tage) and model self-test | 12, 15, 22, 20 and 34 passed | `make test` |
+| Top-level tests, bit-exact against the model | 99 passed, 2 known failures (Known issue 1) | `dv/run_tests.sh`, part of `make test` |
+| Unit tests (hc_ghr, hc_ftq, hc_upd, hc_upd_tage) and model self-test | 10, 15, 22, 17 and 34 passed | `make test` |
 | RTL line and branch coverage over the top-level tests | 822 of 822 lines, 427 of 428 branches, every cover point hit | `make coverage` |
-| Formal proofs (arbiter, write buffer and wait bound, history and folds at a 32-bit buffer, return stacks, FTQ at eight entries) | unbounded, k-induction | `make formal` |
-| Mutants (38 deliberate one-line faults) | 28 killed, 8 proved equivalent, 2 waived | `make mutants` |
+| Toggle coverage of the modules that are mostly continuous logic, gated at 90% | hc_btb_slots 99.4%, hc_ghr_fold_push 100%, hc_ghr_fold_tree 100%, hc_ras_restore 100%, hc_tage_hash 100%, hc_tage_pred 99.6%, hc_upd_tage 95.2%, hc_upd_tage_slot 98.1%, with the constant bits listed in `dv/tb/toggle_exclusions.txt` left out | `make coverage` |
+| Formal proofs (arbiter, write buffer and wait bound, history and folds at a 32-bit buffer, return stacks, FTQ at eight entries) | unbounded, k-induction, all passed | `make formal` |
+| Mutants (48 deliberate one-line faults) | 36 killed, 10 proved equivalent, 2 waived | `make mutants` |
 
 ## Documents
 
@@ -315,75 +396,96 @@ a weakness that a test, review or probe found, with its reason.
    writes to the table whose row it reads stay rare, and a run in which
    every oldest packet writes that table is not reached. The `wbuf`
    proof covers the bound for any sequence of requests.
-6. `make pnr` fails, because only hc_arb has been laid out to the end
-   and the gate-level test fails (Known issue 14). The other units
-   synthesize with the pnr configuration (hc_regs 10,706 cells, hc_btb
-   8,100 cells and 64 macros, hc_tage 8,464 cells and 60 macros, hc_upd
-   31,705 cells, and at the reduced sizes hc_ghr 35,890 and hc_ftq
-   39,506, where the FTQ payload RAM falls under the macro limit and
-   becomes flops), but none has been run to the end with the final
-   configuration. hc_tage first failed in clock tree synthesis with a
-   2 um macro halo (no room for the clock buffers at the macro clock
-   pins), then in hold repair while the port delays counted from the
-   ideal clock. With the 4 um halo and the port delays of `syn/pnr.sdc`
-   it passes clock tree synthesis with its hold repaired. After global
-   routing (estimated wires, not a routed result) hc_tage showed +618 ps
-   worst setup slack and 14 hold endpoints still failing, the worst a
-   removal check of `rst_n` at the fast corner (-17 ps) that the hold
-   repair left in place, and hc_regs +856 ps with no hold violation. The
-   detailed router left 4,661 violations in hc_regs after its first pass
-   (4,751 at 40% utilization). hc_arb went from 708 after the first pass
-   to none after the fifth, so the first count alone says little. hc_ras synthesizes
-   to 46,572 cells and has no size parameters, so it needs one (stack depth)
-   or a whole-unit run.
+6. `make pnr` fails. hc_arb and hc_regs pass. The other units
+   reached the figures in the Place and route table and no further, after
+   two attempts each (the last release and this one):
+   hc_btb and hc_tage, whose 64 and 60 register-file macros give them a
+   die of about 75,000 um² at 25% utilization, passed placement, clock
+   tree synthesis and global routing with positive setup slack and no
+   hold violation, but their detailed router grew past the machine's
+   23 GB and was killed (hc_tage at 20.5 GB a fifth of the way through its
+   first pass, hc_btb at 12 GB a tenth of the way). hc_upd and hc_ghr
+   passed global routing, but their detailed routing, which took 1 h 41 min
+   for the 10,341 cells of hc_regs, could not be run to the end in the
+   time left on a shared machine. hc_ras at eight entries per thread went
+   through two passes of the detailed router (14,984 and then 4,039
+   violations left) before it had to be stopped for the same reason; an
+   earlier start was stopped to keep the machine's memory free. hc_ftq failed global routing at 30%
+   utilization with an overflow of three routing cells on M3 to M5; the
+   router suggests a lower layer adjustment. Fitting the macro units
+   needs a smaller die (a denser macro placement) or a machine with more
+   memory, and the standard-cell units need several hours of routing
+   each.
 7. A BTB entry holds two branch slots per 32-byte window. Windows with
    more branches (in `calls` and `ackermann`) keep evicting each other's
    slots, which is most of the return mispredictions of ackermann.
 8. Verilator simulates two-state, so the checkers' assertions against
    unknown values on the fetch-target payload and the APB read data
    cannot fire in the top-level tests.
-9. Verilator places no coverage point on a continuous assignment, and its
-   expression coverage crashes on this testbench, so the coverage figure
-   counts procedural lines and branches only (`doc/verification.rst`,
-   Coverage). Most of the s2 prediction and the fold logic are
-   continuous assignments.
-10. The hc_ghr and hc_upd_tage unit testbenches were written by the
-    designers of those units, with reference models of their own written
-    from the specification. The hc_ftq and hc_upd testbenches, the
-    top-level testbench, the C++ model and the checkers were written
-    without reading the RTL they check, except that a search for the
-    bound signal names of hc_upd_wbuf showed the writer of the wait
-    checker a few of its wire declarations. The change of
+9. Verilator places no line or branch point on a continuous assignment,
+   so `make coverage` adds toggle coverage for the modules that are
+   mostly continuous logic, and its expression coverage crashes on this
+   testbench. Signals wider than 256 bits carry no toggle points (the RAM
+   arrays, `rows` of hc_tage_pred and `train_snap_u2` of hc_upd_tage),
+   and the narrower wires through which those modules read them are
+   measured instead.
+10. A search for the bound signal names of hc_upd_wbuf showed the writer
+    of the wait checker a few of its wire declarations, and the change of
     `hc_chk_wbuf` for the shared tagged port was written with that RTL at
-    hand.
+    hand. Every other checker, the model, the top-level testbench and the
+    four unit testbenches were written without reading the RTL they check.
 11. The formal proofs of the history and the FTQ run at small sizes (a
     32-bit buffer, eight entries). The full sizes are checked in
     simulation by the same properties as bound assertions.
 12. Two mutants are waived (M009 and M010). The reasons are in
-    `doc/mutants.rst`.
+    `doc/mutants.rst`. hc_ghr_fold_push has no mutant row, because the
+    draw script finds no candidate line in it (its logic sits in wire
+    declarations, which the script never changes). Its folds are checked
+    by the fold checker in every top-level test, by the hc_ghr unit
+    testbench and by the `ghr` proof.
 13. The aging sweep can clear a useful bit in the recent-row records
     while a packet computed from the old record is still in the write
     buffer, so that packet's useful write can set the bit again. The
     specification allows it and the model follows it.
-14. The gate-level reset test fails after the restart: `ft_valid` is
-    unknown from cycle 1,048. Reset itself is clean. hc_upd_tage marks a
-    tagged write valid when the entry after training differs from the one
-    before (`changed | final_alloc`), without `train_valid_u2`. Before the
-    first retire the snapshot RAM output is unknown, so in simulation the
-    compare is unknown too, and the unknown `tage_valid_u3` reaches the
-    write buffer pointers in the first cycles after reset. The sweep hides
-    the unknown write enables until it ends, and after that every table
-    takes unknown writes. In silicon the RAM holds some value, the entry
-    passes through untrained and no write is made, which the RTL tests
-    (random RAM contents, every table write compared with the model)
-    agree with. The write valid is now qualified with `train_valid_u2`,
-    which every RTL test passes, but the netlist has not been synthesized
-    and the gate-level test not run again since.
-15. No top-level test runs on the netlist. The testbench compares the
-    model at observation points that it reads by hierarchical name
-    (`u_bpu.mon_*`), and the flow's synthesis (`opt_clean -purge`) keeps
-    only the tagged-table port nets among them. Verilator 5.052 does
-    compile and simulate the platform's cell models, flops included. A
-    netlist that keeps the `mon_*` nets (a keep attribute set through the
-    flow's `SYNTH_CANONICALIZE_TCL`) would allow the `bringup` test,
-    built without the bound checkers, which cannot bind to a flat netlist.
+14. The gate-level test from unknown state (`make gates`) fails after the
+    sweep: `ft_valid` is unknown from cycle 1,049. Reset and the sweep are
+    clean. A trace through the netlist shows the cause. The tagged write
+    valid of hc_upd_tage (`tage_wr_valid_u2`, which the RTL qualifies with
+    `train_valid_u2`) is computed by the synthesized gates in a form in
+    which a 0 on the train valid does not mask unknown inputs. Before the
+    first retire the snapshot RAM of the FTQ has never been written, so its
+    read data is unknown, the write valid goes unknown, and the write
+    buffer's count, head pointer and pending bits follow during the sweep.
+    When the sweep ends, the buffer's blocked count makes `grant_stall`
+    unknown, and the grant, the s1 to s3 valids, the FTQ tail pointer and
+    finally `ft_valid` go unknown. This is pessimism of four-state
+    simulation: the function is unchanged, and with the train valid low it
+    is 0 for any value a real RAM can hold. The RTL passes the same test in
+    Icarus with unknown RAM contents. The fix we propose keeps the
+    qualifier in a flop of its own (`train_valid_u3`, reset, gating the u3
+    packet and every push valid), so that synthesis cannot fold it into the
+    snapshot compare. It needs a new synthesis, which takes about three
+    hours here, so it is not in this release.
+15. No top-level test has run on the netlist yet. `make gates-top` (the
+    netlist beside the RTL in Verilator, every output compared in every
+    cycle) passes with a renamed RTL copy in the netlist's place, but its
+    build on the real netlist did not finish within the time left: the
+    front end alone ran for over an hour on a shared machine. Its
+    measurement is owed.
+16. In four-state simulation the retire one-hot of hc_ftq
+    (`rt_onehot_u1`) becomes unknown when the retire handle is unknown,
+    even while `rt_valid` is low, and the unknown then reaches the free
+    list. This is pessimism of a shift by an unknown amount and does no
+    harm in silicon, where an idle handle holds some value. The gate-level
+    testbench drives known values on idle payload inputs, and
+    `doc/interface.rst` does not require them.
+17. `.ci/run` takes 124 minutes on two cores, above the 80 we aim for and
+    above CI's 120-minute limit, so a two-core machine would not finish
+    it. The mutant rows with a top-level test take 110 to 360 s each
+    there, mostly recompiling the testbench: Verilator puts the fast code
+    into as many compile units as build jobs, so a one-line fault
+    recompiles half of the model even through ccache. `make coverage`
+    runs every top-level test a second time. Finer compile units for the
+    mutant builds and one instrumented run of the top-level tests for
+    both `make test` and `make coverage` are the cuts we plan; neither has
+    been made or measured yet.
