@@ -1138,7 +1138,7 @@ flop or RAM word is initialized, so the netlist starts entirely unknown,
 and the test shows whether reset and the initialization sweep bring every
 control path to a known state before traffic needs it. The model is not
 run (the flattened netlist keeps few of the observation points), so the
-checks are those that can be made at the ports. ``GATES_NETLIST`` points
+checks are those that can be made at the ports. ``HC_NETLIST`` points
 the script at a netlist that was synthesized elsewhere and skips the
 flow.
 

@@ -14,10 +14,10 @@ export TMPDIR=/tmp
 
 # Netlist
 # The netlist is the one make synth times, and the flow only rebuilds it when
-# a source changed. GATES_NETLIST names a netlist that was synthesized
+# a source changed. HC_NETLIST names a netlist that was synthesized
 # elsewhere from the same RTL and skips the flow.
-if [ -n "${GATES_NETLIST:-}" ]; then
-  netlist=$GATES_NETLIST
+if [ -n "${HC_NETLIST:-}" ]; then
+  netlist=$HC_NETLIST
   if [ ! -s "$netlist" ]; then
     echo "gates: netlist $netlist not found" >&2
     exit 1
