@@ -190,6 +190,7 @@ module hc_upd (
   assign usealt_ctr = usealt;
 
   // u3 packet
+  reg                      train_valid_u3;
   reg                      btb_valid_u3;
   reg                      bim_valid_u3;
   reg [        TABLES-1:0] tage_valid_u3;
@@ -206,13 +207,15 @@ module hc_upd (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      btb_valid_u3  <= 1'b0;
-      bim_valid_u3  <= 1'b0;
-      tage_valid_u3 <= {TABLES{1'b0}};
+      train_valid_u3 <= 1'b0;
+      btb_valid_u3   <= 1'b0;
+      bim_valid_u3   <= 1'b0;
+      tage_valid_u3  <= {TABLES{1'b0}};
     end else begin
-      btb_valid_u3  <= btb_valid_u2;
-      bim_valid_u3  <= bim_valid_u2;
-      tage_valid_u3 <= tage_valid_u2;
+      train_valid_u3 <= train_valid_u2;
+      btb_valid_u3   <= btb_valid_u2;
+      bim_valid_u3   <= bim_valid_u2;
+      tage_valid_u3  <= tage_valid_u2;
     end
   end
 
@@ -230,9 +233,16 @@ module hc_upd (
   end
 
   // Enqueue or drop
-  wire [2:0] wbuf_count;
-  wire       wbuf_full = wbuf_count == HC_WBUF_PACKETS[2:0];
-  wire       packet_u3 = btb_valid_u3 | bim_valid_u3 | (|tage_valid_u3);
+  // We gate every push with a u3 flop of the train valid. The table valids
+  // come from snapshot words that may not have been written since reset,
+  // and synthesis can fold the u2 train valid into their compares, where a 0
+  // no longer masks unknown read data in a gate-level run.
+  wire [       2:0] wbuf_count;
+  wire              wbuf_full = wbuf_count == HC_WBUF_PACKETS[2:0];
+  wire              push_btb_u3 = train_valid_u3 & btb_valid_u3;
+  wire              push_bim_u3 = train_valid_u3 & bim_valid_u3;
+  wire [TABLES-1:0] push_tage_u3 = {TABLES{train_valid_u3}} & tage_valid_u3;
+  wire              packet_u3 = push_btb_u3 | push_bim_u3 | (|push_tage_u3);
 
   assign pkt_enqueue = packet_u3 & ~wbuf_full;
   assign pkt_drop    = packet_u3 & wbuf_full;
@@ -245,7 +255,7 @@ module hc_upd (
   ) u_btb_recent (
       .clk        (clk),
       .rst_n      (rst_n),
-      .push_valid (pkt_enqueue & btb_valid_u3),
+      .push_valid (pkt_enqueue & push_btb_u3),
       .push_key   ({btb_set_u3, btb_way_u3}),
       .push_data  (btb_entry_u3),
       .clear_valid(1'b0),
@@ -263,7 +273,7 @@ module hc_upd (
   ) u_bim_recent (
       .clk        (clk),
       .rst_n      (rst_n),
-      .push_valid (pkt_enqueue & bim_valid_u3),
+      .push_valid (pkt_enqueue & push_bim_u3),
       .push_key   (bim_idx_u3),
       .push_data  (bim_entry_u3),
       .clear_valid(1'b0),
@@ -288,7 +298,7 @@ module hc_upd (
       ) u_tage_recent (
           .clk        (clk),
           .rst_n      (rst_n),
-          .push_valid (pkt_enqueue & tage_valid_u3[table_index]),
+          .push_valid (pkt_enqueue & push_tage_u3[table_index]),
           .push_key   (tage_idx_u3[table_index*IDX_W+:IDX_W]),
           .push_data  (tage_entry_u3[table_index*ENTRY_W+:ENTRY_W]),
           .clear_valid(age_go[table_index]),
@@ -356,16 +366,16 @@ module hc_upd (
       .rst_n          (rst_n),
       .issue_enable   (~sweep_active),
       .enq_valid      (pkt_enqueue),
-      .enq_btb_valid  (btb_valid_u3),
+      .enq_btb_valid  (push_btb_u3),
       .enq_btb_way    (btb_way_u3),
       .enq_btb_row    (btb_set_u3),
       .enq_btb_data   (btb_entry_u3),
       .enq_btb_mask   (btb_mask_u3),
-      .enq_bim_valid  (bim_valid_u3),
+      .enq_bim_valid  (push_bim_u3),
       .enq_bim_idx    (bim_idx_u3),
       .enq_bim_entry  (bim_entry_u3),
       .enq_bim_changed(bim_changed_u3),
-      .enq_tage_valid (tage_valid_u3),
+      .enq_tage_valid (push_tage_u3),
       .enq_tage_idx   (tage_idx_u3),
       .enq_tage_entry (tage_entry_u3),
       .enq_tage_mask  (tage_mask_u3),
