@@ -230,7 +230,11 @@ module hc_ftq #(
   wire rt_live_u1 = rt_held_u1 & ~rt_discard_u1;
   wire rt_oldest_u1 = rt_age_u1 == {POS_W{1'b0}};
   wire rt_ok_u1 = rt_valid_u1 & rt_live_u1 & rt_oldest_u1;
-  wire [ENTRIES-1:0] rt_onehot_u1 = {{(ENTRIES - 1) {1'b0}}, rt_ok_u1} << rt_handle_u1;
+
+  // The handle is decoded first and the retire masks the result. A shift of
+  // the retire bit by an unknown idle handle would be unknown in four-state
+  // simulation even with the retire low.
+  wire [ENTRIES-1:0] rt_onehot_u1 = {ENTRIES{rt_ok_u1}} & ({{(ENTRIES - 1) {1'b0}}, 1'b1} << rt_handle_u1);
 
   // Protocol errors
   wire rs_err_u1 = rs_valid_u1 & ~rs_live_u1;

@@ -90,7 +90,7 @@ module hc_upd (
   wire                                  recent_bim_hit_u2;
   wire [            HC_BIM_ENTRY_W-1:0] recent_bim_entry_u2;
 
-  reg  [                          15:0] lfsr;
+  wire [                          15:0] lfsr;
   wire                                  btb_valid_u2;
   wire [                           1:0] btb_way_u2;
   wire [            HC_BTB_ENTRY_W-1:0] btb_entry_u2;
@@ -176,19 +176,6 @@ module hc_upd (
   assign stat_cond  = stat_cond_u2;
   assign stat_misp  = stat_misp_u2;
 
-  // Use-alternate counters
-  // They change at the end of u2, so a block in s2 in the next cycle reads
-  // the new value.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      usealt <= {HC_THREADS{HC_USEALT_RESET}};
-    end else if (usealt_wr_u2) begin
-      usealt[train_tid_u2*HC_USEALT_W+:HC_USEALT_W] <= usealt_value_u2;
-    end
-  end
-
-  assign usealt_ctr = usealt;
-
   // u3 packet
   reg                      train_valid_u3;
   reg                      btb_valid_u3;
@@ -231,6 +218,40 @@ module hc_upd (
     tage_entry_u3  <= tage_entry_u2;
     tage_mask_u3   <= tage_mask_u2;
   end
+
+  // Use-alternate counters
+  // A change computed in u2 is written at the end of u3 under the u3 train
+  // valid, for the same reason as the pushes below, and is forwarded from the
+  // u3 flops until then. A block in s2 in the cycle after u2 therefore reads
+  // the new value.
+  reg [HC_THREADS*HC_USEALT_W-1:0] usealt_q;
+  reg                              usealt_wr_u3;
+  reg [              HC_TID_W-1:0] usealt_tid_u3;
+  reg [           HC_USEALT_W-1:0] usealt_value_u3;
+
+  always @* begin
+    usealt = usealt_q;
+    if (train_valid_u3 & usealt_wr_u3) begin
+      usealt[usealt_tid_u3*HC_USEALT_W+:HC_USEALT_W] = usealt_value_u3;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      usealt_q     <= {HC_THREADS{HC_USEALT_RESET}};
+      usealt_wr_u3 <= 1'b0;
+    end else begin
+      usealt_q     <= usealt;
+      usealt_wr_u3 <= usealt_wr_u2;
+    end
+  end
+
+  always @(posedge clk) begin
+    usealt_tid_u3   <= train_tid_u2;
+    usealt_value_u3 <= usealt_value_u2;
+  end
+
+  assign usealt_ctr = usealt;
 
   // Enqueue or drop
   // We gate every push with a u3 flop of the train valid. The table valids
@@ -313,14 +334,21 @@ module hc_upd (
 
   // Allocation LFSR
   // It steps for every allocation computed in u2, so a packet dropped later
-  // in u3 has still moved it.
-  wire [15:0] lfsr_step = {1'b0, lfsr[15:1]} ^ (lfsr[0] ? HC_LFSR_TAPS : 16'h0000);
+  // in u3 has still moved it. Like the use-alternate counters, the step is
+  // taken at the end of u3 under the u3 train valid and forwarded until then.
+  reg  [15:0] lfsr_q;
+  reg         lfsr_step_u3;
+  wire [15:0] lfsr_step = {1'b0, lfsr_q[15:1]} ^ (lfsr_q[0] ? HC_LFSR_TAPS : 16'h0000);
+
+  assign lfsr = (train_valid_u3 & lfsr_step_u3) ? lfsr_step : lfsr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lfsr <= HC_LFSR_SEED;
-    end else if (btb_alloc_u2 | alloc_attempt_u2) begin
-      lfsr <= lfsr_step;
+      lfsr_q       <= HC_LFSR_SEED;
+      lfsr_step_u3 <= 1'b0;
+    end else begin
+      lfsr_q       <= lfsr;
+      lfsr_step_u3 <= btb_alloc_u2 | alloc_attempt_u2;
     end
   end
 
