@@ -138,6 +138,32 @@ bind hc_upd hc_chk_tables u_chk_tables (
     .sweep_busy (sweep_busy)
 );
 
+bind hc_upd hc_chk_push u_chk_push (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .train_valid_u2 (train_valid_u2),
+    .train_valid_u3 (train_valid_u3),
+    .pkt_enqueue    (pkt_enqueue),
+    .pkt_drop       (pkt_drop),
+    .wbuf_enq_valid (u_wbuf.enq_valid),
+    .wbuf_enq_tables({u_wbuf.enq_tage_valid, u_wbuf.enq_bim_valid, u_wbuf.enq_btb_valid}),
+    .record_push    ({
+      g_recent[6].u_tage_recent.push_valid,
+      g_recent[5].u_tage_recent.push_valid,
+      g_recent[4].u_tage_recent.push_valid,
+      g_recent[3].u_tage_recent.push_valid,
+      g_recent[2].u_tage_recent.push_valid,
+      g_recent[1].u_tage_recent.push_valid,
+      g_recent[0].u_tage_recent.push_valid,
+      u_bim_recent.push_valid,
+      u_btb_recent.push_valid
+    }),
+    .wbuf_count     (u_wbuf.count),
+    .usealt         (usealt),
+    .lfsr           (lfsr),
+    .branch_count   (u_age.branch_count)
+);
+
 bind hc_ghr hc_chk_folds #(
     .HIST_BITS(HIST_BITS),
     .LEN_1    (LEN_1),
