@@ -829,3 +829,52 @@ are cleared by the sweep. ``bpu_ready`` rises in the first cycle in
 which the resolve, flush and retire ports and APB are accepted. Before
 that, ``ft_valid`` and ``apb_pready`` are low and the input ports are
 ignored.
+
+Unknown values after reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The RAMs and the data flops without reset hold unknown values until they
+are written, and a gate-level simulation from unknown state sees them as
+X. Synthesis is free to drop a valid from logic that is already zero
+whenever the valid is low, for example a write valid that ANDs the train
+valid with a compare of the snapshot entry against its own trained copy.
+A 0 on the valid then no longer masks unknown read data. Where read data
+can reach a control flop this way, we gate it with a valid flop of its
+own next to the control flop, which synthesis cannot merge with the
+logic behind it.
+
+The table lists the paths from storage that may be unwritten to control
+state. The history buffers, the return stacks and the FTQ entry flops are
+reset, so they are not on it.
+
+=========================================  ==========================================  ========================================================================
+Source                                     Control state reached                       Verdict
+=========================================  ==========================================  ========================================================================
+FTQ snapshot and flush-record RAMs         write buffer count, pointers and pending    Fixed. ``train_valid_u3`` (reset, loaded from ``train_valid_u2``) gates
+                                           bits, recent-row valids, enqueue and drop   the u3 packet, the per-table enqueue valids and every recent-row push.
+FTQ snapshot and flush-record RAMs         use-alternate counters, allocation LFSR     Fixed. The u2 change is kept in u3 flops and written at the end of u3
+                                                                                       under ``train_valid_u3``. It is forwarded until then, so s2 and the
+                                                                                       next u2 still see it in the cycle after u2.
+FTQ snapshot and flush-record RAMs         hc_regs counters, aging branch count        Safe. Every term of ``stat_cond`` and ``stat_misp`` is a product with
+                                                                                       ``train_valid_u2`` that the read data does not bypass, and both
+                                                                                       counters add only under ``stat_valid``.
+FTQ checkpoint RAM                         history head and path, return-stack         Safe. Restored only under ``repair_valid``, which needs the flop
+                                           pointer, top and entries                    ``fl_valid_u1``. A live block's checkpoint was written at allocation,
+                                                                                       and a restart clears the state without reading it.
+FTQ payload RAM                            none                                        Safe. Read only for the fetch-target payload.
+FTQ thread rings                           presented handle, fetched flags             Safe. The ring words between the fetch and tail pointers are written,
+                                                                                       and a fetched flag is set only under ``ft_xfer``, which needs
+                                                                                       ``pres_valid_f1``.
+Retire handle while idle                   FTQ free list                               Fixed. The handle is decoded first and ``rt_ok_u1`` masks the one-hot.
+                                                                                       The shift of the retire bit was unknown for an unknown handle.
+Flush handle while idle                    discard vector, ring pointers and counts    Safe. Every term is masked by ``fl_ok_u1``, which needs ``fl_valid_u1``.
+BTB, bimodal and tagged tables             s1 to s3 valids, override, redirects        Safe. The sweep writes every row before the first grant, and older read
+                                                                                       data is masked by ``valid_s1`` to ``valid_s3``.
+Write buffer packet arrays                 grants, blocked count                       Safe. A packet is read only under its pending bits, which are reset.
+Recent-row keys and data                   none (u2 packet data only)                  Safe. Lookups are masked by the reset row valids.
+s2 and s3 fold copies of hc_ghr            thread folds                                Safe. Loaded only for a live override (``ovr_valid_s3``).
+=========================================  ==========================================  ========================================================================
+
+The u3 table valids and ``usealt_wr_u3`` are reset but load whatever the
+u2 logic computes, so they can hold unknown values while no block
+retires. They are read only under ``train_valid_u3``.

@@ -737,6 +737,14 @@ them.
        a retire takes its thread's oldest live block, every retire trains
        once in the next cycle, and no entry changes thread while it is
        allocated
+   * - ``hc_chk_push``
+     - ``hc_upd``
+     - No packet, enqueue, drop, per-table enqueue valid or recent-row push
+       without ``train_valid_u3``, and no packet without a retired block in
+       the cycle before. The write buffer count rises only after an enqueue,
+       and the use-alternate counters, the allocation LFSR and the aging
+       branch count move only after a cycle with ``train_valid_u2``, so
+       garbage on the idle training inputs cannot move them
    * - ``hc_chk_provider``
      - ``hc_tage``
      - A table that hits in s2 holds an entry with the block's thread ID

@@ -447,25 +447,31 @@ a weakness that a test, review or probe found, with its reason.
     while a packet computed from the old record is still in the write
     buffer, so that packet's useful write can set the bit again. The
     specification allows it and the model follows it.
-14. The gate-level test from unknown state (`make gates`) fails after the
-    sweep: `ft_valid` is unknown from cycle 1,049. Reset and the sweep are
-    clean. A trace through the netlist shows the cause. The tagged write
-    valid of hc_upd_tage (`tage_wr_valid_u2`, which the RTL qualifies with
-    `train_valid_u2`) is computed by the synthesized gates in a form in
-    which a 0 on the train valid does not mask unknown inputs. Before the
-    first retire the snapshot RAM of the FTQ has never been written, so its
-    read data is unknown, the write valid goes unknown, and the write
-    buffer's count, head pointer and pending bits follow during the sweep.
-    When the sweep ends, the buffer's blocked count makes `grant_stall`
-    unknown, and the grant, the s1 to s3 valids, the FTQ tail pointer and
-    finally `ft_valid` go unknown. This is pessimism of four-state
-    simulation: the function is unchanged, and with the train valid low it
-    is 0 for any value a real RAM can hold. The RTL passes the same test in
-    Icarus with unknown RAM contents. The fix we propose keeps the
-    qualifier in a flop of its own (`train_valid_u3`, reset, gating the u3
-    packet and every push valid), so that synthesis cannot fold it into the
-    snapshot compare. It needs a new synthesis, which takes about three
-    hours here, so it is not in this release.
+14. The gate-level test from unknown state (`make gates`) fails on the
+    netlist of this release after the sweep: `ft_valid` is unknown from
+    cycle 1,049. Reset and the sweep are clean. A trace through the
+    netlist shows the cause. The tagged write valid of hc_upd_tage
+    (`tage_wr_valid_u2`, which the RTL qualifies with `train_valid_u2`)
+    is computed by the synthesized gates in a form in which a 0 on the
+    train valid does not mask unknown inputs. Before the first retire the
+    snapshot RAM of the FTQ has never been written, so its read data is
+    unknown, the write valid goes unknown, and the write buffer's count,
+    head pointer and pending bits follow during the sweep. When the sweep
+    ends, the buffer's blocked count makes `grant_stall` unknown, and the
+    grant, the s1 to s3 valids, the FTQ tail pointer and finally
+    `ft_valid` go unknown. This is pessimism of four-state simulation,
+    not a fault of the function. The RTL now gates the u3 packet and every
+    push with a reset flop of its own (`train_valid_u3`), and the
+    use-alternate counters and the allocation LFSR take their u2 change
+    at the end of u3 under the same flop (specification, section Reset).
+    hc_upd synthesized alone through the flow and simulated in Icarus
+    with the ASAP7 cell models, with `train_valid_u2` low and unknown
+    snapshot and record inputs, shows the difference: before the change
+    the write buffer's count, pointers and tagged pending bits, the
+    tagged recent-row valids and the use-alternate counters go unknown,
+    and after it every reset flop stays known except the gated u3 valids.
+    The full design has not been synthesized again, so `make gates` has
+    no result on the change yet.
 15. No top-level test has run on the netlist yet. `make gates-top` (the
     netlist beside the RTL in Verilator, every output compared in every
     cycle) passes with a renamed RTL copy in the netlist's place, but its
@@ -473,12 +479,12 @@ a weakness that a test, review or probe found, with its reason.
     front end alone ran for over an hour on a shared machine. Its
     measurement is owed.
 16. In four-state simulation the retire one-hot of hc_ftq
-    (`rt_onehot_u1`) becomes unknown when the retire handle is unknown,
-    even while `rt_valid` is low, and the unknown then reaches the free
-    list. This is pessimism of a shift by an unknown amount and does no
-    harm in silicon, where an idle handle holds some value. The gate-level
-    testbench drives known values on idle payload inputs, and
-    `doc/interface.rst` does not require them.
+    (`rt_onehot_u1`) became unknown when the retire handle was unknown,
+    even while `rt_valid` was low, and the unknown then reached the free
+    list. The RTL now decodes the handle first and masks the one-hot with
+    the retire, so an unknown idle handle stays out of the free list. The
+    gate-level testbench still drives known values on idle payload
+    inputs, and `doc/interface.rst` does not require them.
 17. `.ci/run` takes 124 minutes on two cores, above the 80 we aim for and
     above CI's 120-minute limit, so a two-core machine would not finish
     it. The mutant rows with a top-level test take 110 to 360 s each
