@@ -13,6 +13,12 @@ history) are in the specification (``spec.rst``).
 Ports
 -----
 
+While the valid of resolve, flush or retire is low, the other inputs of
+that port are ignored, and ``apb_pwrite``, ``apb_paddr``, ``apb_pwdata``,
+``apb_pstrb`` and ``apb_pprot`` are ignored while ``apb_psel`` is low.
+They may take any value in those cycles and never change the state or
+the outputs of the block.
+
 Clock, reset and status
 ~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -105,8 +105,12 @@ free entries and each entry's resolve, cut and flush-record state. The
 hc_ghr testbench compares head, path and all 21 folds of every thread in
 every cycle with a history model of its own, and the hc_upd_tage
 testbench compares the u2 tagged computation with the model's training
-rules (both below). Each ``run.sh`` prints its pass and fail counts and
-exits non-zero on a failure.
+rules (both below). The hc_upd and hc_ftq testbenches drive every input of
+an idle port (the training bundle of hc_upd while ``train_valid_u2`` is
+low, and the allocation, resolve, flush and retire ports of hc_ftq) with a
+new random value in each cycle, so a value that reaches state without its
+valid shows up in the comparison. Each ``run.sh`` prints its pass and fail
+counts and exits non-zero on a failure.
 
 hc_ghr testbench
 ~~~~~~~~~~~~~~~~
@@ -346,6 +350,15 @@ when every thread has retired its trace or the first 3,000 trace lines
 checks from outside that an allocation always finds a free entry, that no
 thread holds more than 32 entries and that ``ft_valid`` never meets a set
 hold bit. Knobs and programs are plusargs, listed in the script.
+
+While the valid of resolve, flush or retire is low, the testbench drives
+every other input of that port with a new random value in each cycle, and
+does the same with ``apb_pwrite``, ``apb_paddr``, ``apb_pwdata``,
+``apb_pstrb`` and ``apb_pprot`` while ``apb_psel`` is low. These values come
+from a generator of their own, so a seed's traffic is unchanged, and
+``+idle_zero`` drives zeros instead to tell whether a failure comes from them.
+The cover point ``need_idle_payloads`` counts the idle port cycles with a new
+value, and a test without any fails.
 
 The testbench also keeps a shadow of the BTB, built from the writes seen
 at ``mon_btb_wr_*``, and looks up every grant in it. A block that ends

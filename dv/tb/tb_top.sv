@@ -257,11 +257,14 @@ module tb_top;
   longint stall_limit;
   Rng     rng;
   Rng     apb_rng;
+  Rng     idle_rng;
   Knobs   knobs;
   Backend backend;
   bit     traffic_on;
   bit     verbose;
   bit     drive_junk;
+  bit     idle_zero;
+  bit     apb_busy;
   bit     ready_seen;
   longint first_ready_cycle;
   bit     retire_error_first_ready;
@@ -363,6 +366,14 @@ module tb_top;
   longint packet_cycle[4] = '{-1, -1, -1, -1};
   bit     flush_now_oldest;
   longint oldest_flush_buffered;
+
+  // Idle port cycles whose payload differs from an idle cycle before
+  bit   [ 3:0] idle_last;
+  logic [66:0] idle_flush_last;
+  logic [64:0] idle_resolve_last;
+  logic [12:0] idle_retire_last;
+  logic [51:0] idle_apb_last;
+  longint idle_fresh;
 
   // Flush processing cycles without any grant while another thread was running
   longint repair_idle_cycles;
@@ -614,6 +625,45 @@ module tb_top;
     rt_tid = retire_now.tid[1:0];
     rt_handle = retire_now.handle[5:0];
     rt_count = retire_now.count[4:0];
+    if (!idle_zero) drive_idle_payloads();
+    if (!idle_zero && !apb_busy && !apb_psel) apb_idle_payload();
+  endfunction
+
+  // Idle payloads get fresh values in every cycle, from a generator of their own so that the
+  // traffic of a seed does not change with them
+  function automatic void drive_idle_payloads();
+    if (!fl_valid) begin
+      fl_tid = 2'(idle_rng.next());
+      fl_kind = 2'(idle_rng.next());
+      fl_handle = 6'(idle_rng.next());
+      fl_offset = 4'(idle_rng.next());
+      fl_type = 3'(idle_rng.next());
+      fl_rvc = 1'(idle_rng.next());
+      fl_taken = 1'(idle_rng.next());
+      fl_pc = 48'(idle_rng.next());
+    end
+    if (!rs_valid) begin
+      rs_tid = 2'(idle_rng.next());
+      rs_handle = 6'(idle_rng.next());
+      rs_offset = 4'(idle_rng.next());
+      rs_type = 3'(idle_rng.next());
+      rs_rvc = 1'(idle_rng.next());
+      rs_taken = 1'(idle_rng.next());
+      rs_target = 48'(idle_rng.next());
+    end
+    if (!rt_valid) begin
+      rt_tid = 2'(idle_rng.next());
+      rt_handle = 6'(idle_rng.next());
+      rt_count = 5'(idle_rng.next());
+    end
+  endfunction
+
+  function automatic void apb_idle_payload();
+    apb_pwrite = 1'(idle_rng.next());
+    apb_paddr = 12'(idle_rng.next());
+    apb_pwdata = 32'(idle_rng.next());
+    apb_pstrb = 4'(idle_rng.next());
+    apb_pprot = 3'(idle_rng.next());
   endfunction
 
   // FTQ occupancy: entries held per thread, in allocation order
@@ -888,6 +938,23 @@ module tb_top;
     end
   endfunction
 
+  function automatic void count_idle_payloads();
+    logic [66:0] flush_payload = {fl_tid, fl_kind, fl_handle, fl_offset, fl_type, fl_rvc, fl_taken, fl_pc};
+    logic [64:0] resolve_payload = {rs_tid, rs_handle, rs_offset, rs_type, rs_rvc, rs_taken, rs_target};
+    logic [12:0] retire_payload = {rt_tid, rt_handle, rt_count};
+    logic [51:0] apb_payload = {apb_pwrite, apb_paddr, apb_pwdata, apb_pstrb, apb_pprot};
+    bit   [ 3:0] idle = {!fl_valid, !rs_valid, !rt_valid, !apb_psel};
+    if (idle[3] && idle_last[3] && flush_payload != idle_flush_last) idle_fresh++;
+    if (idle[2] && idle_last[2] && resolve_payload != idle_resolve_last) idle_fresh++;
+    if (idle[1] && idle_last[1] && retire_payload != idle_retire_last) idle_fresh++;
+    if (idle[0] && idle_last[0] && apb_payload != idle_apb_last) idle_fresh++;
+    idle_last = idle;
+    idle_flush_last = flush_payload;
+    idle_resolve_last = resolve_payload;
+    idle_retire_last = retire_payload;
+    idle_apb_last = apb_payload;
+  endfunction
+
   // Sample point: observe, call the model in event order, then update the fetch and backend models
   function automatic void sample_ports();
     Block  block;
@@ -899,6 +966,7 @@ module tb_top;
 `ifdef HC_GATES_TOP
     compare_netlist();
 `endif
+    count_idle_payloads();
     if (!rst_n) return;
 
     if (!bpu_ready && (ft_valid || apb_pready))
@@ -1120,6 +1188,7 @@ module tb_top;
   task automatic apb_transfer(input bit write, input bit [11:0] address, input bit [31:0] data,
                               input bit [3:0] strobe, output bit [31:0] read_data,
                               output bit error);
+    apb_busy = 1;
     @(drive_ev);
     apb_psel = 1;
     apb_penable = 0;
@@ -1140,6 +1209,8 @@ module tb_top;
     @(drive_ev);
     apb_psel = 0;
     apb_penable = 0;
+    apb_busy = 0;
+    if (!idle_zero) apb_idle_payload();
   endtask
 
   task automatic apb_read(input bit [11:0] address, output bit [31:0] value);
@@ -1600,6 +1671,8 @@ module tb_top;
     require("need_way3_hits", grants_by_way[3], "grants that hit BTB way 3");
     require("need_btb_evictions", btb_evictions, "BTB allocations into a full set");
     require("need_kind_rewrites", btb_kind_rewrites, "BTB slots with only type and RVC rewritten");
+    require("need_idle_payloads", idle_fresh, "idle port cycles with a new payload");
+    if (!idle_zero && idle_fresh == 0) fail("no idle port was given a new payload");
     report_returns();
     report_tagged();
 
@@ -1641,10 +1714,13 @@ module tb_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "traces";
     seed = plusarg_int("seed", 1);
     verbose = $test$plusargs("verbose");
+    // +idle_zero drives zeros on idle payloads, to tell a fault they reach from another
+    idle_zero = $test$plusargs("idle_zero");
     max_cycles = plusarg_int("max_cycles", 400000);
     stall_limit = plusarg_int("stall_limit", 20000);
     rng = new(longint'(seed));
     apb_rng = new(longint'(seed) * 7 + 3);
+    idle_rng = new(longint'(seed) * 11 + 5);
     knobs = new();
     read_knobs();
     backend = new(rng, knobs);

@@ -157,6 +157,41 @@ module tb_ftq;
     return below(100) < percent;
   endfunction
 
+  // Idle payloads draw from a generator of their own, so the traffic of a seed stays the same
+  longint unsigned idle_state;
+  longint idle_fresh;
+
+  function automatic longint unsigned idle_next();
+    idle_state ^= idle_state << 13;
+    idle_state ^= idle_state >> 7;
+    idle_state ^= idle_state << 17;
+    return idle_state;
+  endfunction
+
+  function automatic void idle_payloads();
+    if (!alloc_valid_s3) begin
+      alloc_tid_s3 = 2'(idle_next());
+      alloc_payload_s3 = 117'({idle_next(), idle_next()});
+      alloc_ckpt_s3 = 144'({idle_next(), idle_next(), idle_next()});
+      alloc_snap_s3 = 476'({idle_next(), idle_next(), idle_next(), idle_next(), idle_next(),
+                            idle_next(), idle_next(), idle_next()});
+      idle_fresh++;
+    end
+    if (!rs_valid) begin
+      {rs_tid, rs_handle, rs_offset, rs_taken} = 13'(idle_next());
+      idle_fresh++;
+    end
+    if (!fl_valid) begin
+      {fl_tid, fl_kind, fl_handle, fl_offset, fl_type, fl_rvc, fl_taken} = 19'(idle_next());
+      fl_pc = 48'(idle_next());
+      idle_fresh++;
+    end
+    if (!rt_valid) begin
+      {rt_tid, rt_handle, rt_count} = 13'(idle_next());
+      idle_fresh++;
+    end
+  endfunction
+
   // Failures
   longint cycle;
   int     failures = 0;
@@ -604,6 +639,7 @@ module tb_ftq;
     if (!rst_n) begin
       junk_ports();
       alloc_valid_s3 = 1'b0;
+      idle_payloads();
       port_enable = chance(50);
       #1;
       if (ft_valid || repair_valid || train_valid_u2 || err_handle_set || err_order_set)
@@ -717,6 +753,7 @@ module tb_ftq;
       if (first_access && (rs_valid || fl_valid || rt_valid || alloc_valid_s3))
         cov_hits[CovFirstAccess]++;
     end
+    idle_payloads();
 
     // Fetch-target port
     #1;
@@ -1085,6 +1122,7 @@ module tb_ftq;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed) * 64'h2545_F491_4F6C_DD1D;
+    idle_state = 64'hD1B5_4A32_D192_ED03 ^ longint'(seed) * 64'h2545_F491_4F6C_DD1D;
     for (int i = 0; i < CovCount; i++) cov_hits[i] = 0;
 
     cycle   = 0;
@@ -1135,6 +1173,7 @@ module tb_ftq;
       end
     end
 
+    $display("  %-34s %0d", "idle port cycles", idle_fresh);
     if (failures == 0) $display("TEST PASSED %s seed %0d", test_name, seed);
     else $display("TEST FAILED %s seed %0d: %0d errors", test_name, seed, failures);
     $finish;

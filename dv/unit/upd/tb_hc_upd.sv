@@ -229,6 +229,17 @@ module tb_hc_upd;
     return rng_state[40:9];
   endfunction
 
+  // Idle training inputs draw from a generator of their own, so the traffic of a seed stays the same
+  longint unsigned idle_state;
+  longint idle_fresh = 0;
+
+  function automatic longint unsigned idle_next();
+    idle_state = idle_state ^ (idle_state << 13);
+    idle_state = idle_state ^ (idle_state >> 7);
+    idle_state = idle_state ^ (idle_state << 17);
+    return idle_state;
+  endfunction
+
   // Errors
   int errors = 0;
   longint cycle = 0;
@@ -576,6 +587,16 @@ module tb_hc_upd;
     train_cut_incl_u2 = t.cut_incl;
     train_rec_valid_u2 = t.rec_valid;
     train_rec_u2 = t.rec;
+
+    // Idle training inputs
+    if (!train_valid_u2) begin
+      {train_tid_u2, train_count_u2, train_resolved_u2, train_taken_u2, train_cut_valid_u2,
+       train_cut_offset_u2, train_cut_incl_u2, train_rec_valid_u2} = 18'(idle_next());
+      train_rec_u2 = 58'(idle_next());
+      train_snap_u2 = 476'({idle_next(), idle_next(), idle_next(), idle_next(), idle_next(),
+                            idle_next(), idle_next(), idle_next()});
+      idle_fresh++;
+    end
   endfunction
 
   function automatic void compare_cycle();
@@ -1777,6 +1798,7 @@ module tb_hc_upd;
     void'($value$plusargs("cycles=%d", cycles));
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ (64'(seed) << 20) ^ 64'(seed);
     void'(rnd());
+    idle_state = 64'hD1B5_4A32_D192_ED03 ^ (64'(seed) << 20) ^ 64'(seed);
     upd_gen_seed(int'(seed));
     debug = $test$plusargs("debug");
     upd_ref_debug(debug);
@@ -1814,6 +1836,7 @@ module tb_hc_upd;
       default:       fail($sformatf("unknown test %s", name));
     endcase
 
+    $display("  idle training cycles %0d", idle_fresh);
     if (upd_ref_mismatches() != 0 && errors == 0) errors = upd_ref_mismatches();
     if (errors == 0) $display("RESULT %s seed %0d PASS", name, seed);
     else $display("RESULT %s seed %0d FAIL (%0d errors)", name, seed, errors);
