@@ -36,8 +36,8 @@ ELAB_SCRIPT = read_slang -I$(INCLUDE) -f $(FILELIST) --top $(TOP); \
 help:
 	@echo "make lint   Verilator -Wall and slang on the default and macro builds"
 	@echo "make elab   Yosys elaboration, fails on latches, loops, undriven or multiply driven nets"
-	@echo "make test   model self-test, trace replay, unit testbenches and top-level tests"
-	@echo "make coverage RTL line and branch coverage and the cover points, report in build/coverage/report.txt"
+	@echo "make test   model self-test, trace replay, unit testbenches and top-level tests, the last with coverage"
+	@echo "make coverage RTL line, branch and toggle coverage and the cover points of the top-level run, report in build/coverage/report.txt"
 	@echo "make ci     lint, elab, test, coverage, formal and mutants, as run in CI"
 	@echo "make mutants one-line RTL faults against their tests, fails on a survivor not proved or waived"
 	@echo "make formal SymbiYosys proofs in formal/, fails on any failed, unknown or timed-out task"
@@ -89,6 +89,9 @@ mutants:
 	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) --timeout 900
 
 # Coverage
+# The top-level tests of make test run on a coverage build in build/coverage.
+# The script merges the data of that run when its manifest matches the tree
+# and the whole test list, and otherwise runs the tests again itself.
 .PHONY: coverage
 coverage:
 	$(call require,verilator)
@@ -110,8 +113,9 @@ $(FORMAL_JOBS): formal-%:
 	@mkdir -p build/formal
 	cd formal && TMPDIR=/tmp sby -f --prefix $(CURDIR)/build/formal/$* $*.sby
 
-# The short checks go first. Tests and proofs then share the cores, and the
-# mutants, which use every core on their own, come last. Verilator builds go
+# The short checks go first. Tests and proofs then share the cores, coverage
+# merges the data that the top-level tests left, and the mutants, which use
+# every core on their own, come last. Verilator builds go
 # through ccache where it is installed, in a cache under build/, so that the
 # mutant copies recompile only the C++ that their fault changed.
 CI_CACHE = $(if $(shell command -v ccache 2>/dev/null),OBJCACHE=ccache CCACHE_DIR=$(CURDIR)/build/ccache \

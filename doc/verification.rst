@@ -327,10 +327,15 @@ the bound checkers and the model) and runs every test below on a fixed
 seed, from random initial state and with assertions on. It runs as many
 tests at once as the machine has cores, or ``JOBS`` when that is set. It
 prints one line per test in list order and a final count, and it exits
-non-zero if any test failed. Logs
-are written to ``build/tb/logs``, or under ``$BUILD_DIR`` when that is set.
-A single test can be selected with a name pattern, for example
-``dv/run_tests.sh four_thread``.
+non-zero if any test failed. A single test can be selected with a name
+pattern, for example ``dv/run_tests.sh four_thread``.
+
+A run of the whole list, as in ``make test``, builds with coverage into
+``build/coverage`` and leaves the data that ``make coverage`` merges. A
+filtered run, as in the mutant rows and ``make gates-top``, builds without
+coverage into ``build/tb``, because instrumentation roughly doubles the
+simulation time. ``COVERAGE=0`` or ``COVERAGE=1`` overrides that choice and
+``BUILD_DIR`` the folder. Logs are written to ``logs`` in the build folder.
 
 The fetch model drives ``ft_ready`` at random and keeps one hold register
 per thread that toggles at random. The backend model walks the committed
@@ -757,19 +762,34 @@ requires a minimum.
 Coverage
 --------
 
-``make coverage`` runs ``scripts/coverage.py``. It builds the top-level
-testbench a second time into ``build/coverage``, with Verilator's
-``--coverage-line``, ``--coverage-toggle`` and ``--coverage-user``, and runs
-the whole test list of
-``dv/run_tests.sh`` on that build (``COVERAGE=1`` selects it, and every test
-leaves its own data file next to its log). The data of all tests is merged
-with ``verilator_coverage`` into ``build/coverage/merged.dat``. The figures
-per file and in total, the uncovered lines and branches, the toggle figures
-per module and the cover points are written to ``build/coverage/report.txt``,
-and annotated sources to ``build/coverage/annotated``. After an edit of the
-exclusion list, ``python3 scripts/coverage.py --report-only`` writes the
-report again from the data of the last run. Such a report always ends in
-FAIL, because no test was run.
+The top-level tests of ``make test`` run on a build with Verilator's
+``--coverage-line``, ``--coverage-toggle`` and ``--coverage-user``, in
+``build/coverage``, and every test leaves its own data file next to its
+log. Their verdicts and target figures are those of ``make test``, so each
+test runs once in CI. ``make coverage`` runs ``scripts/coverage.py``, which
+merges the data of all tests with ``verilator_coverage`` into
+``build/coverage/merged.dat``. The figures per file and in total, the
+uncovered lines and branches, the toggle figures per module and the cover
+points are written to ``build/coverage/report.txt``, and annotated sources
+to ``build/coverage/annotated``.
+
+At the end of a run, ``dv/run_tests.sh`` writes ``build/coverage/manifest.txt``
+with a SHA-256 digest of everything the build and the verdicts read (``rtl/``,
+``dv/tb``, ``dv/checkers``, ``dv/model``, ``dv/tests``, the script itself and
+the Verilator and g++ versions), the tests it ran, whether it was a coverage
+build, ``TB_EXTRA``, ``STOP_AT_FAIL`` and the totals. The script takes the data
+only when the digest and test list equal those that
+``dv/run_tests.sh --manifest`` prints for the current tree, the build was a
+coverage build with no extra arguments and no test was left out, and every
+log, result and data file is newer than the testbench binary. Otherwise it
+says why and runs the whole list again with ``COVERAGE=1``, so
+``make coverage`` also works alone. Data that still fails these checks after
+that run fails the target. A run in which a source changed while the tests
+ran leaves no manifest.
+
+After an edit of the exclusion list, ``python3 scripts/coverage.py
+--report-only`` writes the report again from the data of the last run. Such
+a report always ends in FAIL, because no test was run.
 
 Only the design is measured. ``dv/tb/coverage.vlt`` turns coverage off for
 everything under ``dv/``, so the testbench, the checkers and the model add no

@@ -1,66 +1,39 @@
 #!/usr/bin/env bash
 # Top-level tests: builds the testbench once with Verilator and runs every test on fixed seeds.
-# Usage: dv/run_tests.sh [name filter, a grep pattern]; BUILD_DIR overrides build/tb and JOBS
-# the number of tests that run at once.
-# COVERAGE=1 builds with coverage and leaves one data file per test in the log folder.
+# Usage: dv/run_tests.sh [name filter, a grep pattern]; JOBS sets the number of tests that run
+# at once.
+# The whole list builds with coverage into build/coverage and leaves one data file per test in
+# the log folder, for make coverage. A filtered run builds without coverage into build/tb.
+# COVERAGE=0 or 1 and BUILD_DIR override both choices.
 # TB_EXTRA adds Verilator arguments to the build, and TB_TIME=1 leaves /usr/bin/time -v figures
 # of the build and of every test beside their logs.
+# dv/run_tests.sh --manifest prints the source digest and test list that a run of the whole
+# list on the current tree records.
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-build=${BUILD_DIR:-$root/build/tb}
+mode=run
+if [ "${1:-}" = --manifest ]; then
+  mode=manifest
+  shift
+fi
+filter=${1:-.}
+if [ -n "${1:-}" ]; then
+  coverage_on=${COVERAGE:-0}
+else
+  coverage_on=${COVERAGE:-1}
+fi
+if [ "$coverage_on" = 1 ]; then
+  build=${BUILD_DIR:-$root/build/coverage}
+else
+  build=${BUILD_DIR:-$root/build/tb}
+fi
 logs=$build/logs
 traces=$root/dv/tests/cases/traces
 cases=$root/dv/tests/cases/tb
-filter=${1:-.}
 jobs=${JOBS:-$(nproc)}
 
-mkdir -p "$logs" "$build/mpki"
 cd "$root" || exit 1
-
-# Build
-model_sources=$(ls dv/model/*.cc | grep -v -e hc_model_run.cc -e selftest.cc)
-checkers=()
-if [ -f dv/checkers/hc_checkers.f ]; then
-  checkers=(-f dv/checkers/hc_checkers.f)
-fi
-coverage=()
-if [ "${COVERAGE:-0}" = 1 ]; then
-  coverage=(--coverage-line --coverage-toggle --coverage-user dv/tb/coverage.vlt)
-  rm -f "$logs"/*.dat
-fi
-tb_extra=()
-[ -n "${TB_EXTRA:-}" ] && read -r -a tb_extra <<<"$TB_EXTRA"
-timed() {
-  local name=$1
-  shift
-  if [ "${TB_TIME:-0}" = 1 ]; then
-    /usr/bin/time -v -o "$logs/$name.time" "$@"
-  else
-    "$@"
-  fi
-}
-echo "building testbench in $build"
-if ! timed build verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique --timescale 1ns/1ps -j "$jobs" \
-    --top-module tb_top -Mdir "$build/obj" -o Vtb_top "${coverage[@]}" \
-    -CFLAGS "-O2 -I$root/dv/model" \
-    -f rtl/hc_bpu.f "${checkers[@]}" dv/tb/hc_tb_pkg.sv dv/tb/tb_top.sv $model_sources "${tb_extra[@]}" \
-    >"$logs/build.log" 2>&1; then
-  grep -m 20 -E "%Error|error:" "$logs/build.log"
-  echo "build failed, see $logs/build.log"
-  echo "0 passed, 1 failed"
-  exit 1
-fi
-
-# The immediate-update reference run for the MPKI targets
-vltstd=$(verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
-runner=$build/hc_model_run
-if ! g++ -std=c++17 -O2 -Idv/model -I"$vltstd" -o "$runner" dv/model/hc_rules.cc \
-    dv/model/hc_model.cc dv/model/hc_trace.cc dv/model/hc_model_run.cc >"$build/runner.log" 2>&1; then
-  echo "reference runner build failed, see $build/runner.log"
-  runner=
-fi
 
 # Test list: name, seed, arguments
 tests=()
@@ -279,16 +252,95 @@ first_failure() {
   return 1
 }
 
-# Run, the four-thread MPKI tests after the single-thread ones they compare with
+# Selection
 selected=()
+for entry in "${tests[@]}"; do
+  echo "${entry%%|*}" | grep -q -E "$filter" && selected+=("$entry")
+done
+suite=0
+echo mpki_suite | grep -q -E "$filter" && suite=1
+names=()
+for entry in "${selected[@]}"; do
+  names+=("${entry%%|*}")
+done
+[ $suite = 1 ] && names+=(mpki_suite)
+
+# Run manifest
+# Everything that the build or a verdict reads is hashed, so that make coverage can tell
+# whether the data of a run still belongs to the tree.
+sources_digest() {
+  {
+    verilator --version
+    g++ --version | head -n 1
+    find rtl dv/checkers dv/model dv/tb dv/tests dv/run_tests.sh -type f -print0 | LC_ALL=C sort -z |
+      xargs -0 sha256sum
+  } | sha256sum | cut -d ' ' -f 1
+}
+manifest_header() {
+  echo "sources $digest"
+  printf "test %s\n" "${names[@]}"
+}
+digest=$(sources_digest)
+if [ $mode = manifest ]; then
+  manifest_header
+  exit 0
+fi
+mkdir -p "$logs" "$build/mpki"
+rm -f "$build/manifest.txt"
+
+# Build
+model_sources=$(ls dv/model/*.cc | grep -v -e hc_model_run.cc -e selftest.cc)
+checkers=()
+if [ -f dv/checkers/hc_checkers.f ]; then
+  checkers=(-f dv/checkers/hc_checkers.f)
+fi
+coverage=()
+compile=(-CFLAGS "-O2 -I$root/dv/model")
+if [ "$coverage_on" = 1 ]; then
+  coverage=(--coverage-line --coverage-toggle --coverage-user dv/tb/coverage.vlt)
+  rm -f "$logs"/*.dat
+  # The one-time code registers every coverage point in a few huge functions, which take
+  # gcc many minutes at -O2, so it is compiled at -O0. The simulated code stays at -O2.
+  compile=(-CFLAGS "-I$root/dv/model" -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0")
+fi
+tb_extra=()
+[ -n "${TB_EXTRA:-}" ] && read -r -a tb_extra <<<"$TB_EXTRA"
+timed() {
+  local name=$1
+  shift
+  if [ "${TB_TIME:-0}" = 1 ]; then
+    /usr/bin/time -v -o "$logs/$name.time" "$@"
+  else
+    "$@"
+  fi
+}
+echo "building testbench in $build"
+if ! timed build verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique --timescale 1ns/1ps -j "$jobs" \
+    --top-module tb_top -Mdir "$build/obj" -o Vtb_top "${coverage[@]}" "${compile[@]}" \
+    -f rtl/hc_bpu.f "${checkers[@]}" dv/tb/hc_tb_pkg.sv dv/tb/tb_top.sv $model_sources "${tb_extra[@]}" \
+    >"$logs/build.log" 2>&1; then
+  grep -m 20 -E "%Error|error:" "$logs/build.log"
+  echo "build failed, see $logs/build.log"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# The immediate-update reference run for the MPKI targets
+vltstd=$(verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
+runner=$build/hc_model_run
+if ! g++ -std=c++17 -O2 -Idv/model -I"$vltstd" -o "$runner" dv/model/hc_rules.cc \
+    dv/model/hc_model.cc dv/model/hc_trace.cc dv/model/hc_model_run.cc >"$build/runner.log" 2>&1; then
+  echo "reference runner build failed, see $build/runner.log"
+  runner=
+fi
+
+# Run, the four-thread MPKI tests after the single-thread ones they compare with
 launched=()
 stopped=""
-for entry in "${tests[@]}"; do
+for entry in "${selected[@]}"; do
   name=${entry%%|*}
-  if echo "$name" | grep -q -E "$filter"; then
-    selected+=("$entry")
-    rm -f "$logs/$name.result" "$logs/$name.cpu"
-  fi
+  rm -f "$logs/$name.result" "$logs/$name.cpu"
 done
 for phase in first second; do
   for entry in "${selected[@]}"; do
@@ -306,7 +358,8 @@ for phase in first second; do
 done
 wait
 
-if echo mpki_suite | grep -q -E "$filter"; then
+if [ $suite = 1 ]; then
+  rm -f "$logs/mpki_suite.result"
   selected+=("mpki_suite")
   if line=$(suite_mpki); then
     printf "PASS %-22s %s\n" mpki_suite "$line" >"$logs/mpki_suite.result"
@@ -350,6 +403,19 @@ for entry in "${selected[@]}"; do
 done | sort -rn >"$build/cpu.txt"
 awk '{ total += $1 } END { printf "simulation cpu %.0f s in %d tests", total, NR }' "$build/cpu.txt"
 head -n 3 "$build/cpu.txt" | awk '{ printf ", %s %.0f s", $2, $1 } END { print "" }'
+
+# The manifest is left out when a source changed while the tests ran
+if [ "$(sources_digest)" = "$digest" ]; then
+  {
+    manifest_header
+    echo "coverage $coverage_on"
+    echo "extra ${TB_EXTRA:-}"
+    echo "stop_at_fail ${STOP_AT_FAIL:-0}"
+    echo "totals $passed $failed $known $not_run"
+  } >"$build/manifest.txt"
+else
+  echo "a source changed during the run, so $build/manifest.txt was not written"
+fi
 
 [ $not_run -gt 0 ] && echo "$not_run tests not run after the first failure"
 echo "$passed passed, $failed failed, $known known failures"

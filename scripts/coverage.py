@@ -12,6 +12,8 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.path.join(ROOT, "build", "coverage")
 LOGS = os.path.join(BUILD, "logs")
+BINARY = os.path.join(BUILD, "obj", "Vtb_top")
+MANIFEST = os.path.join(BUILD, "manifest.txt")
 MERGED = os.path.join(BUILD, "merged.dat")
 REPORT = os.path.join(BUILD, "report.txt")
 EXCLUSIONS = os.path.join(ROOT, "dv", "tb", "toggle_exclusions.txt")
@@ -204,34 +206,106 @@ def toggle_report(points, problems):
     return report
 
 
+def known_failures():
+    known_list = os.path.join(ROOT, "dv", "tests", "known_failures.txt")
+    if not os.path.exists(known_list):
+        return set()
+    with open(known_list) as handle:
+        return {line.split()[0] for line in handle if line.strip()}
+
+
+def run_problems(known):
+    """Why the top-level run in build/coverage cannot stand for the current tree, and its tests."""
+    if not os.path.exists(MANIFEST):
+        return [f"{os.path.relpath(MANIFEST)} is missing, so no finished run is there"], []
+    with open(MANIFEST) as handle:
+        recorded = handle.read().splitlines()
+    current = subprocess.run(["bash", "dv/run_tests.sh", "--manifest"], stdout=subprocess.PIPE, text=True)
+    expected = current.stdout.splitlines()
+    if current.returncode != 0 or not expected or not expected[0].startswith("sources "):
+        return ["dv/run_tests.sh --manifest did not run"], []
+
+    problems = []
+    tests = [line.split()[1] for line in recorded if line.startswith("test ")]
+    header = [line for line in recorded if line.startswith(("sources ", "test "))]
+    if header[:1] != expected[:1]:
+        problems.append("the run was made from other sources than the current tree")
+    if header[1:] != expected[1:]:
+        missing = sorted(set(line[5:] for line in expected[1:]) - set(tests))
+        problems.append("the run did not cover the whole test list"
+                        + (f" ({len(missing)} missing, such as {missing[0]})" if missing else ""))
+    fields = dict(line.split(" ", 1) for line in recorded if " " in line and not line.startswith("test "))
+    for key, value, why in (("coverage", "1", "was built without coverage"),
+                            ("extra", "", "was built with extra Verilator arguments"),
+                            ("stop_at_fail", "0", "stopped at its first failure")):
+        if fields.get(key, "").strip() != value:
+            problems.append(f"the run {why}")
+    totals = fields.get("totals", "").split()
+    if len(totals) != 4 or totals[3] != "0":
+        problems.append("the run left tests out or did not record its totals")
+
+    # The binary must be a coverage build, and every output of the run newer than it
+    if not os.path.exists(BINARY):
+        return problems + [f"{os.path.relpath(BINARY)} is missing"], tests
+    classes = os.path.join(BUILD, "obj", "Vtb_top_classes.mk")
+    if not os.path.exists(classes) or not re.search(r"^VM_COVERAGE = 1$", open(classes).read(), re.M):
+        problems.append(f"{os.path.relpath(BINARY)} was built without coverage")
+    built = os.path.getmtime(BINARY)
+    outputs = [MANIFEST]
+    for name in tests:
+        outputs.append(os.path.join(LOGS, f"{name}.result"))
+        if name == "mpki_suite":
+            continue
+        outputs.append(os.path.join(LOGS, f"{name}.log"))
+        if name not in known or os.path.exists(os.path.join(LOGS, f"{name}.dat")):
+            outputs.append(os.path.join(LOGS, f"{name}.dat"))
+    missing = [output for output in outputs if not os.path.exists(output)]
+    older = [output for output in outputs if output not in missing and os.path.getmtime(output) <= built]
+    for files, why in ((missing, "missing"), (older, "older than the testbench")):
+        if files:
+            problems.append(f"{len(files)} files of the run are {why}, such as {os.path.relpath(files[0])}")
+    return problems, tests
+
+
 def main():
     started = time.time()
     problems = []
     os.chdir(ROOT)
 
-    # Coverage build and the whole top-level test list
-    # --report-only reads the data of the last run again, for example after an
-    # edit of the exclusion list, and never passes.
+    # Data of the top-level run of make test, or a run of our own
+    # The run is taken only when its manifest matches the current tree and
+    # test list and every data file is newer than the testbench. --report-only
+    # reads the data of the last run again, for example after an edit of the
+    # exclusion list, and never passes.
+    known = known_failures()
+    stale, tests = run_problems(known)
+    origin = "the earlier top-level run"
     if "--report-only" in sys.argv[1:]:
         problems.append("report only, the tests were not run")
-    else:
-        for stale in glob.glob(os.path.join(LOGS, "*.log")) + glob.glob(os.path.join(LOGS, "*.dat")):
-            os.remove(stale)
+        problems += stale
+        origin = "the last top-level run"
+    elif stale:
+        origin = "a top-level run of its own"
+        print("running the top-level tests with coverage, because " + "; ".join(stale[:3]))
+        for old in glob.glob(os.path.join(LOGS, "*.log")) + glob.glob(os.path.join(LOGS, "*.dat")):
+            os.remove(old)
         environment = dict(os.environ, COVERAGE="1", BUILD_DIR=BUILD)
-        tests = subprocess.run(["bash", "dv/run_tests.sh"], env=environment)
-        if tests.returncode != 0:
+        for name in ("STOP_AT_FAIL", "TB_EXTRA"):
+            environment.pop(name, None)
+        if subprocess.run(["bash", "dv/run_tests.sh"], env=environment).returncode != 0:
             problems.append("a top-level test failed or the build did not finish")
+        stale, tests = run_problems(known)
+        problems += stale
+    else:
+        print(f"using the top-level run in {os.path.relpath(BUILD)}, which matches the current tree")
+        with open(MANIFEST) as handle:
+            failed = [line.split()[2] for line in handle if line.startswith("totals ")][0]
+        if failed != "0":
+            problems.append(f"{failed} top-level tests failed")
 
     # A known failure stops at its first error and leaves no data, which the
     # test script has already reported
-    known = set()
-    known_list = os.path.join(ROOT, "dv", "tests", "known_failures.txt")
-    if os.path.exists(known_list):
-        with open(known_list) as handle:
-            known = {line.split()[0] for line in handle if line.strip()}
-
-    logs = sorted(path for path in glob.glob(os.path.join(LOGS, "*.log"))
-                  if os.path.basename(path) != "build.log")
+    logs = [os.path.join(LOGS, f"{name}.log") for name in tests if name != "mpki_suite"]
     data = []
     for log in logs:
         dat = log[:-4] + ".dat"
@@ -296,7 +370,7 @@ def main():
         problems.append("no cover point lines in the test logs")
 
     elapsed = time.time() - started
-    report += ["", f"{len(data)} tests merged in {elapsed:.0f} s"]
+    report += ["", f"{len(data)} tests of {origin} merged in {elapsed:.0f} s"]
     report += [f"FAIL {problem}" for problem in problems] or ["PASS"]
     with open(REPORT, "w") as handle:
         handle.write("\n".join(report) + "\n")
