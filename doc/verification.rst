@@ -787,6 +787,13 @@ says why and runs the whole list again with ``COVERAGE=1``, so
 that run fails the target. A run in which a source changed while the tests
 ran leaves no manifest.
 
+Instrumentation roughly doubles the simulation time (100 CPU seconds against
+48 for six of the tests), and every module is measured for toggles, because
+Verilator 5.052 can turn toggle coverage off only together with line
+coverage, by file or line range. The coverage build compiles Verilator's
+one-time code at ``-O0``, because the functions that register the coverage
+points take gcc many minutes at ``-O2``. The simulated code stays at ``-O2``.
+
 After an edit of the exclusion list, ``python3 scripts/coverage.py
 --report-only`` writes the report again from the data of the last run. Such
 a report always ends in FAIL, because no test was run.

@@ -263,7 +263,8 @@ def run_problems(known):
     older = [output for output in outputs if output not in missing and os.path.getmtime(output) <= built]
     for files, why in ((missing, "missing"), (older, "older than the testbench")):
         if files:
-            problems.append(f"{len(files)} files of the run are {why}, such as {os.path.relpath(files[0])}")
+            others = f" and {len(files) - 1} more files of the run" if len(files) > 1 else ""
+            problems.append(f"{os.path.relpath(files[0])}{others} {'are' if others else 'is'} {why}")
     return problems, tests
 
 
@@ -286,7 +287,7 @@ def main():
         origin = "the last top-level run"
     elif stale:
         origin = "a top-level run of its own"
-        print("running the top-level tests with coverage, because " + "; ".join(stale[:3]))
+        print("running the top-level tests with coverage, because " + "; ".join(stale[:3]), flush=True)
         for old in glob.glob(os.path.join(LOGS, "*.log")) + glob.glob(os.path.join(LOGS, "*.dat")):
             os.remove(old)
         environment = dict(os.environ, COVERAGE="1", BUILD_DIR=BUILD)
