@@ -773,7 +773,7 @@ uncovered lines and branches, the toggle figures per module and the cover
 points are written to ``build/coverage/report.txt``, and annotated sources
 to ``build/coverage/annotated``.
 
-At the end of a run, ``dv/run_tests.sh`` writes ``build/coverage/manifest.txt``
+At the end of a coverage run, ``dv/run_tests.sh`` writes ``build/coverage/manifest.txt``
 with a SHA-256 digest of everything the build and the verdicts read (``rtl/``,
 ``dv/tb``, ``dv/checkers``, ``dv/model``, ``dv/tests``, the script itself and
 the Verilator and g++ versions), the tests it ran, whether it was a coverage

@@ -280,7 +280,11 @@ manifest_header() {
   echo "sources $digest"
   printf "test %s\n" "${names[@]}"
 }
-digest=$(sources_digest)
+# A plain run is never merged, so it skips the digest
+digest=
+if [ $mode = manifest ] || [ "$coverage_on" = 1 ]; then
+  digest=$(sources_digest)
+fi
 if [ $mode = manifest ]; then
   manifest_header
   exit 0
@@ -405,7 +409,7 @@ awk '{ total += $1 } END { printf "simulation cpu %.0f s in %d tests", total, NR
 head -n 3 "$build/cpu.txt" | awk '{ printf ", %s %.0f s", $2, $1 } END { print "" }'
 
 # The manifest is left out when a source changed while the tests ran
-if [ "$(sources_digest)" = "$digest" ]; then
+if [ -n "$digest" ] && [ "$(sources_digest)" = "$digest" ]; then
   {
     manifest_header
     echo "coverage $coverage_on"
@@ -413,7 +417,7 @@ if [ "$(sources_digest)" = "$digest" ]; then
     echo "stop_at_fail ${STOP_AT_FAIL:-0}"
     echo "totals $passed $failed $known $not_run"
   } >"$build/manifest.txt"
-else
+elif [ -n "$digest" ]; then
   echo "a source changed during the run, so $build/manifest.txt was not written"
 fi
 
