@@ -5,7 +5,12 @@
 // parallel, then the lowest hitting way's result becomes the fast prediction.
 // The next PC goes back to the arbiter in the same cycle, so only what decides
 // it sits between the RAM outputs and the s0 index.
-module hc_btb (
+module hc_btb #(
+    // Fewer sets than HC_BTB_SETS are for layout only. The index keeps the
+    // thread ID in its top two bits at any size.
+    parameter integer SETS  = 1024,
+    parameter integer SET_W = 10
+) (
     input wire clk,
     input wire rst_n,
 
@@ -13,15 +18,15 @@ module hc_btb (
     input wire ctrl_ras_en,
 
     // s0 lookup
-    input  wire        grant_valid_s0,
-    input  wire [ 1:0] grant_tid_s0,
-    input  wire [47:1] grant_pc_s0,
-    output wire        btb_rd_en_s0,
-    output wire [ 9:0] btb_rd_row_s0,
+    input  wire             grant_valid_s0,
+    input  wire [      1:0] grant_tid_s0,
+    input  wire [     47:1] grant_pc_s0,
+    output wire             btb_rd_en_s0,
+    output wire [SET_W-1:0] btb_rd_row_s0,
 
     // training writes
-    input wire [ 3:0] btb_wr_en,
-    input wire [ 9:0] btb_wr_row,
+    input wire [3:0] btb_wr_en,
+    input wire [SET_W-1:0] btb_wr_row,
     input wire [76:0] btb_wr_data,
     input wire [76:0] btb_wr_mask,
 
@@ -112,15 +117,15 @@ module hc_btb (
 
   // s0 read
   assign btb_rd_en_s0  = grant_valid_s0;
-  assign btb_rd_row_s0 = grant_pc_s0[14:5] ^ {grant_tid_s0, 8'd0};
+  assign btb_rd_row_s0 = grant_pc_s0[SET_W+4:5] ^ {grant_tid_s0, {(SET_W - HC_TID_W) {1'b0}}};
 
   genvar w;
   generate
     for (w = 0; w < HC_BTB_WAYS; w = w + 1) begin : g_way
       hc_ram_1r1w #(
-          .DEPTH (HC_BTB_SETS),
+          .DEPTH (SETS),
           .WIDTH (HC_BTB_ENTRY_W),
-          .ADDR_W(HC_BTB_SET_W)
+          .ADDR_W(SET_W)
       ) u_ram (
           .clk    (clk),
           .rd_en  (btb_rd_en_s0),

@@ -5,27 +5,34 @@
 // tables and read them, and in s2 the final block is rebuilt from the tagged
 // directions and registered with its override flag. In s3 the block goes into
 // the FTQ, and an override kills the thread's younger blocks and redirects it.
-module hc_tage (
+module hc_tage #(
+    // Fewer rows than HC_BIM_ROWS and HC_TAGE_ROWS are for layout only. Each
+    // RAM is then addressed by the low bits of its full-size row index.
+    parameter integer BIM_ROWS   = 512,
+    parameter integer BIM_ROW_W  = 9,
+    parameter integer TAGE_ROWS  = 1024,
+    parameter integer TAGE_ROW_W = 10
+) (
     input wire clk,
     input wire rst_n,
 
     input wire ctrl_tage_en,
 
     // s0 lookup
-    input  wire        grant_valid_s0,
-    input  wire [ 1:0] grant_tid_s0,
-    input  wire [26:5] grant_pc_s0,
-    output wire        bim_rd_en_s0,
-    output wire [ 8:0] bim_rd_row_s0,
+    input  wire                 grant_valid_s0,
+    input  wire [          1:0] grant_tid_s0,
+    input  wire [         26:5] grant_pc_s0,
+    output wire                 bim_rd_en_s0,
+    output wire [BIM_ROW_W-1:0] bim_rd_row_s0,
 
     // training writes
-    input wire        bim_wr_en,
-    input wire [ 8:0] bim_wr_row,
-    input wire [63:0] bim_wr_data,
-    input wire [63:0] bim_wr_mask,
+    input wire                 bim_wr_en,
+    input wire [BIM_ROW_W-1:0] bim_wr_row,
+    input wire [         63:0] bim_wr_data,
+    input wire [         63:0] bim_wr_mask,
 
-    input wire [  6:0] tage_wr_en,
-    input wire [ 69:0] tage_wr_row,
+    input wire [6:0] tage_wr_en,
+    input wire [7*TAGE_ROW_W-1:0] tage_wr_row,
     input wire [307:0] tage_wr_data,
     input wire [307:0] tage_wr_mask,
 
@@ -57,8 +64,8 @@ module hc_tage (
     input wire [ 47:1] ras_top_s1,
 
     // tagged read of the s1 block
-    output wire        tage_rd_en_s1,
-    output wire [69:0] tage_rd_row_s1,
+    output wire                    tage_rd_en_s1,
+    output wire [7*TAGE_ROW_W-1:0] tage_rd_row_s1,
 
     input wire [15:0] usealt_ctr,
 
@@ -174,12 +181,12 @@ module hc_tage (
   // Row is bim_idx[12:4] and entry is bim_idx[3:0] of the spec's index
   // {pc[15:5] ^ pc[26:16], tid}.
   assign bim_rd_en_s0  = grant_valid_s0;
-  assign bim_rd_row_s0 = grant_pc_s0[15:7] ^ grant_pc_s0[26:18];
+  assign bim_rd_row_s0 = grant_pc_s0[BIM_ROW_W+6:7] ^ grant_pc_s0[BIM_ROW_W+17:18];
 
   hc_ram_1r1w #(
-      .DEPTH (HC_BIM_ROWS),
+      .DEPTH (BIM_ROWS),
       .WIDTH (HC_BIM_DATA_W),
-      .ADDR_W(HC_BIM_ROW_W)
+      .ADDR_W(BIM_ROW_W)
   ) u_bim_ram (
       .clk    (clk),
       .rd_en  (bim_rd_en_s0),
@@ -220,20 +227,20 @@ module hc_tage (
   genvar i;
   generate
     for (i = 0; i < HC_TAGE_TABLES; i = i + 1) begin : g_table
-      assign tage_rd_row_s1[HC_TAGE_ROW_W*i+:HC_TAGE_ROW_W] = index_s1[HC_TAGE_IDX_W*i+1+:HC_TAGE_ROW_W];
+      assign tage_rd_row_s1[TAGE_ROW_W*i+:TAGE_ROW_W] = index_s1[HC_TAGE_IDX_W*i+1+:TAGE_ROW_W];
       assign index_low_s2[i] = index_s2[HC_TAGE_IDX_W*i];
 
       hc_ram_1r1w #(
-          .DEPTH (HC_TAGE_ROWS),
+          .DEPTH (TAGE_ROWS),
           .WIDTH (HC_TAGE_DATA_W),
-          .ADDR_W(HC_TAGE_ROW_W)
+          .ADDR_W(TAGE_ROW_W)
       ) u_ram (
           .clk    (clk),
           .rd_en  (tage_rd_en_s1),
-          .rd_addr(tage_rd_row_s1[HC_TAGE_ROW_W*i+:HC_TAGE_ROW_W]),
+          .rd_addr(tage_rd_row_s1[TAGE_ROW_W*i+:TAGE_ROW_W]),
           .rd_data(rows_s2[HC_TAGE_DATA_W*i+:HC_TAGE_DATA_W]),
           .wr_en  (tage_wr_en[i]),
-          .wr_addr(tage_wr_row[HC_TAGE_ROW_W*i+:HC_TAGE_ROW_W]),
+          .wr_addr(tage_wr_row[TAGE_ROW_W*i+:TAGE_ROW_W]),
           .wr_data(tage_wr_data[HC_TAGE_DATA_W*i+:HC_TAGE_DATA_W]),
           .wr_mask(tage_wr_mask[HC_TAGE_DATA_W*i+:HC_TAGE_DATA_W])
       );
