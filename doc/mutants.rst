@@ -661,16 +661,16 @@ Mutants
    * - M040
      - rtl/core/hc_btb.v
      - 261
-     - ``win_target_mux = {94{1'b0}};``
-     - ``win_target_mux = {95{1'b0}};``
+     - ``win_target_mux = {`HC_WIN_TARGET_W{1'b0}};``
+     - ``win_target_mux = {(`HC_WIN_TARGET_W + 1){1'b0}};``
      - data
      - ``dv/run_tests.sh 'btb_sets|pred_en'``
      - equivalent
    * - M041
      - rtl/core/hc_btb.v
      - 265
-     - ``win_type_mux   = win_type_mux | ({6{select_s1[n]}} & way_win_type[6*n+:6]);``
-     - ``win_type_mux   = win_type_mux & ({6{select_s1[n]}} & way_win_type[6*n+:6]);``
+     - ``win_type_mux = win_type_mux | ({6{select_s1[n]}} & way_win_type[6*n+:6]);``
+     - ``win_type_mux = win_type_mux & ({6{select_s1[n]}} & way_win_type[6*n+:6]);``
      - data
      - ``dv/run_tests.sh 'btb_sets|pred_en'``
      - killed

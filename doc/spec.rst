@@ -14,7 +14,8 @@ tables through a small write buffer.
 This page is the reference for the design and for the reference model.
 Everything seen at the ports and registers is in the interface
 specification (``interface.rst``). Numbers and field layouts are in
-``rtl/include/hc_params.vh``.
+``rtl/include/hc_params.vh``, and the sizes and record widths that also
+size module ports are in ``rtl/include/hc_widths.vh``.
 
 The design has the arbiter, the BTB, the bimodal base, the per-thread
 history buffer, the return stacks, the FTQ, training and the register

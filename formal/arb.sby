@@ -18,5 +18,6 @@ prep -top fv_arb
 
 [files]
 hc_params.vh ../rtl/include/hc_params.vh
+hc_widths.vh ../rtl/include/hc_widths.vh
 hc_arb.v ../rtl/core/hc_arb.v
 fv_arb.sv

@@ -22,6 +22,7 @@ prep -top fv_ftq
 
 [files]
 hc_params.vh ../rtl/include/hc_params.vh
+hc_widths.vh ../rtl/include/hc_widths.vh
 hc_ftq_first_free.v ../rtl/core/hc_ftq_first_free.v
 hc_ftq_fetch.v ../rtl/core/hc_ftq_fetch.v
 hc_ftq.v ../rtl/core/hc_ftq.v

@@ -18,6 +18,7 @@ prep -top fv_ghr
 
 [files]
 hc_params.vh ../rtl/include/hc_params.vh
+hc_widths.vh ../rtl/include/hc_widths.vh
 hc_ghr_fold_push.v ../rtl/core/hc_ghr_fold_push.v
 hc_ghr_fold_tree.v ../rtl/core/hc_ghr_fold_tree.v
 hc_ghr.v ../rtl/core/hc_ghr.v

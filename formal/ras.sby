@@ -18,6 +18,7 @@ prep -top fv_ras
 
 [files]
 hc_params.vh ../rtl/include/hc_params.vh
+hc_widths.vh ../rtl/include/hc_widths.vh
 hc_ras_restore.v ../rtl/core/hc_ras_restore.v
 hc_ras.v ../rtl/core/hc_ras.v
 fv_ras.sv

@@ -18,5 +18,6 @@ prep -top fv_wbuf
 
 [files]
 hc_params.vh ../rtl/include/hc_params.vh
+hc_widths.vh ../rtl/include/hc_widths.vh
 hc_upd_wbuf.v ../rtl/core/hc_upd_wbuf.v
 fv_wbuf.sv

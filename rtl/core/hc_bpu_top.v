@@ -1,4 +1,7 @@
 // Hogchoker-BPU top level
+
+`include "hc_widths.vh"
+
 module hc_bpu_top (
     input  wire clk,
     input  wire rst_n,
@@ -61,8 +64,6 @@ module hc_bpu_top (
 
   `include "hc_params.vh"
 
-  localparam integer TageRowsWidth = HC_TAGE_TABLES * HC_TAGE_ROW_W;
-  localparam integer TageDataWidth = HC_TAGE_TABLES * HC_TAGE_DATA_W;
   localparam integer UseAltWidth = HC_THREADS * HC_USEALT_W;
 
   // Reset and ready
@@ -105,7 +106,7 @@ module hc_bpu_top (
   wire [                        5:0] win_type_s1;
   wire [                        1:0] win_rvc_s1;
   wire [                        1:0] win_phys_s1;
-  wire [                       93:0] win_target_s1;
+  wire [       `HC_WIN_TARGET_W-1:0] win_target_s1;
 
   // s2 and s3
   wire                               valid_s2;
@@ -177,11 +178,11 @@ module hc_bpu_top (
 
   // Tagged tables
   wire                               tage_rd_en_s1;
-  wire [          TageRowsWidth-1:0] tage_rd_row_s1;
+  wire [     `HC_TAGE_ROW_ALL_W-1:0] tage_rd_row_s1;
   wire [         HC_TAGE_TABLES-1:0] tage_wr_en;
-  wire [          TageRowsWidth-1:0] tage_wr_row;
-  wire [          TageDataWidth-1:0] tage_wr_data;
-  wire [          TageDataWidth-1:0] tage_wr_mask;
+  wire [     `HC_TAGE_ROW_ALL_W-1:0] tage_wr_row;
+  wire [    `HC_TAGE_DATA_ALL_W-1:0] tage_wr_data;
+  wire [    `HC_TAGE_DATA_ALL_W-1:0] tage_wr_mask;
   wire [         HC_TAGE_TABLES-1:0] tage_wr_age;
   wire                               age_busy;
   wire [            UseAltWidth-1:0] usealt_ctr;
@@ -222,26 +223,26 @@ module hc_bpu_top (
   wire [                        1:0] mon_alloc_tid;
   wire [                        5:0] mon_alloc_handle;
   wire                               mon_btb_rd_en;
-  wire [                        9:0] mon_btb_rd_row;
+  wire [           HC_BTB_SET_W-1:0] mon_btb_rd_row;
   wire                               mon_bim_rd_en;
-  wire [                        8:0] mon_bim_rd_row;
+  wire [           HC_BIM_ROW_W-1:0] mon_bim_rd_row;
   wire [                        3:0] mon_btb_wr_en;
-  wire [                        9:0] mon_btb_wr_row;
-  wire [                       76:0] mon_btb_wr_data;
-  wire [                       76:0] mon_btb_wr_mask;
+  wire [           HC_BTB_SET_W-1:0] mon_btb_wr_row;
+  wire [         HC_BTB_ENTRY_W-1:0] mon_btb_wr_data;
+  wire [         HC_BTB_ENTRY_W-1:0] mon_btb_wr_mask;
   wire                               mon_bim_wr_en;
-  wire [                        8:0] mon_bim_wr_row;
-  wire [                       63:0] mon_bim_wr_data;
-  wire [                       63:0] mon_bim_wr_mask;
+  wire [           HC_BIM_ROW_W-1:0] mon_bim_wr_row;
+  wire [          HC_BIM_DATA_W-1:0] mon_bim_wr_data;
+  wire [          HC_BIM_DATA_W-1:0] mon_bim_wr_mask;
   wire                               mon_pkt_enqueue;
   wire                               mon_pkt_drop;
   wire                               mon_sweep_busy;
   wire                               mon_tage_rd_en;
-  wire [                       69:0] mon_tage_rd_row;
+  wire [     `HC_TAGE_ROW_ALL_W-1:0] mon_tage_rd_row;
   wire [                        6:0] mon_tage_wr_en;
-  wire [                       69:0] mon_tage_wr_row;
-  wire [                      307:0] mon_tage_wr_data;
-  wire [                      307:0] mon_tage_wr_mask;
+  wire [     `HC_TAGE_ROW_ALL_W-1:0] mon_tage_wr_row;
+  wire [    `HC_TAGE_DATA_ALL_W-1:0] mon_tage_wr_data;
+  wire [    `HC_TAGE_DATA_ALL_W-1:0] mon_tage_wr_mask;
   wire [                        6:0] mon_tage_wr_age;
   wire                               mon_age_busy;
   wire                               mon_override_valid;

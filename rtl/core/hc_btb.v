@@ -5,11 +5,14 @@
 // parallel, then the lowest hitting way's result becomes the fast prediction.
 // The next PC goes back to the arbiter in the same cycle, so only what decides
 // it sits between the RAM outputs and the s0 index.
+
+`include "hc_widths.vh"
+
 module hc_btb #(
     // Fewer sets than HC_BTB_SETS are for layout only. The index keeps the
     // thread ID in its top two bits at any size.
-    parameter integer SETS  = 1024,
-    parameter integer SET_W = 10
+    parameter integer SETS  = `HC_BTB_SETS,
+    parameter integer SET_W = `HC_BTB_SET_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -27,8 +30,8 @@ module hc_btb #(
     // training writes
     input wire [3:0] btb_wr_en,
     input wire [SET_W-1:0] btb_wr_row,
-    input wire [76:0] btb_wr_data,
-    input wire [76:0] btb_wr_mask,
+    input wire [`HC_BTB_ENTRY_W-1:0] btb_wr_data,
+    input wire [`HC_BTB_ENTRY_W-1:0] btb_wr_mask,
 
     // bimodal directions of the s1 block, counter bit 1 per slot
     input wire [1:0] bim_direction_s1,
@@ -48,10 +51,10 @@ module hc_btb #(
     output wire [ 1:0] slot_taken_s1,
 
     // training snapshot
-    output wire        hit_s1,
-    output wire [ 1:0] hit_way_s1,
-    output wire [ 3:0] way_valid_s1,
-    output wire [76:0] hit_entry_s1,
+    output wire                       hit_s1,
+    output wire [                1:0] hit_way_s1,
+    output wire [                3:0] way_valid_s1,
+    output wire [`HC_BTB_ENTRY_W-1:0] hit_entry_s1,
 
     // history bits
     output wire [1:0] push_count_s1,
@@ -60,12 +63,12 @@ module hc_btb #(
     output wire [1:0] path_bits_s1,
 
     // window slots of the s1 block, in offset order
-    output wire [ 1:0] win_valid_s1,
-    output wire [ 7:0] win_offset_s1,
-    output wire [ 5:0] win_type_s1,
-    output wire [ 1:0] win_rvc_s1,
-    output wire [ 1:0] win_phys_s1,
-    output wire [93:0] win_target_s1
+    output wire [1:0] win_valid_s1,
+    output wire [7:0] win_offset_s1,
+    output wire [5:0] win_type_s1,
+    output wire [1:0] win_rvc_s1,
+    output wire [1:0] win_phys_s1,
+    output wire [`HC_WIN_TARGET_W-1:0] win_target_s1
 );
 
   `include "hc_params.vh"
@@ -73,47 +76,47 @@ module hc_btb #(
   localparam integer SlotsWidth = HC_SLOTS * HC_SLOT_W;
   localparam integer RegionWidth = HC_VADDR_W - HC_REGION_LSB;
 
-  wire [HC_BTB_ENTRY_W-1:0] entry_s1          [0:HC_BTB_WAYS-1];
-  wire [   HC_BTB_WAYS-1:0] hit_raw_s1;
-  wire [   HC_BTB_WAYS-1:0] lookup_select_s1;
-  wire                      predict_hit_s1;
-  wire [   HC_BTB_WAYS-1:0] select_s1;
-  wire [  HC_BTB_TAG_W-1:0] tag_s1;
-  wire [              47:1] next_window_pc_s1;
-  wire [             47:21] region_next_s1;
-  wire [             47:21] region_prev_s1;
+  wire [              HC_BTB_ENTRY_W-1:0] entry_s1          [0:HC_BTB_WAYS-1];
+  wire [                 HC_BTB_WAYS-1:0] hit_raw_s1;
+  wire [                 HC_BTB_WAYS-1:0] lookup_select_s1;
+  wire                                    predict_hit_s1;
+  wire [                 HC_BTB_WAYS-1:0] select_s1;
+  wire [                HC_BTB_TAG_W-1:0] tag_s1;
+  wire [                            47:1] next_window_pc_s1;
+  wire [                           47:21] region_next_s1;
+  wire [                           47:21] region_prev_s1;
 
   // Per-way results
-  wire [ 4*HC_BTB_WAYS-1:0] way_end;
-  wire [   HC_BTB_WAYS-1:0] way_taken;
-  wire [47*HC_BTB_WAYS-1:0] way_next_pc;
-  wire [ 6*HC_BTB_WAYS-1:0] way_slot_type;
-  wire [ 2*HC_BTB_WAYS-1:0] way_slot_rvc;
-  wire [ 2*HC_BTB_WAYS-1:0] way_slot_taken;
-  wire [ 2*HC_BTB_WAYS-1:0] way_push_count;
-  wire [ 2*HC_BTB_WAYS-1:0] way_push_bits;
-  wire [ 2*HC_BTB_WAYS-1:0] way_win_valid;
-  wire [ 8*HC_BTB_WAYS-1:0] way_win_offset;
-  wire [ 6*HC_BTB_WAYS-1:0] way_win_type;
-  wire [ 2*HC_BTB_WAYS-1:0] way_win_rvc;
-  wire [ 2*HC_BTB_WAYS-1:0] way_win_phys;
-  wire [94*HC_BTB_WAYS-1:0] way_win_target;
+  wire [               4*HC_BTB_WAYS-1:0] way_end;
+  wire [                 HC_BTB_WAYS-1:0] way_taken;
+  wire [              47*HC_BTB_WAYS-1:0] way_next_pc;
+  wire [               6*HC_BTB_WAYS-1:0] way_slot_type;
+  wire [               2*HC_BTB_WAYS-1:0] way_slot_rvc;
+  wire [               2*HC_BTB_WAYS-1:0] way_slot_taken;
+  wire [               2*HC_BTB_WAYS-1:0] way_push_count;
+  wire [               2*HC_BTB_WAYS-1:0] way_push_bits;
+  wire [               2*HC_BTB_WAYS-1:0] way_win_valid;
+  wire [               8*HC_BTB_WAYS-1:0] way_win_offset;
+  wire [               6*HC_BTB_WAYS-1:0] way_win_type;
+  wire [               2*HC_BTB_WAYS-1:0] way_win_rvc;
+  wire [               2*HC_BTB_WAYS-1:0] way_win_phys;
+  wire [`HC_WIN_TARGET_W*HC_BTB_WAYS-1:0] way_win_target;
 
-  reg  [               3:0] end_offset_mux;
-  reg                       taken_mux;
-  reg  [              47:1] next_pc_mux;
-  reg  [               5:0] slot_type_mux;
-  reg  [               1:0] slot_rvc_mux;
-  reg  [               1:0] slot_taken_mux;
-  reg  [               1:0] push_count_mux;
-  reg  [               1:0] push_bits_mux;
-  reg  [HC_BTB_ENTRY_W-1:0] hit_entry_mux;
-  reg  [               1:0] win_valid_mux;
-  reg  [               7:0] win_offset_mux;
-  reg  [               5:0] win_type_mux;
-  reg  [               1:0] win_rvc_mux;
-  reg  [               1:0] win_phys_mux;
-  reg  [              93:0] win_target_mux;
+  reg  [                             3:0] end_offset_mux;
+  reg                                     taken_mux;
+  reg  [                            47:1] next_pc_mux;
+  reg  [                             5:0] slot_type_mux;
+  reg  [                             1:0] slot_rvc_mux;
+  reg  [                             1:0] slot_taken_mux;
+  reg  [                             1:0] push_count_mux;
+  reg  [                             1:0] push_bits_mux;
+  reg  [              HC_BTB_ENTRY_W-1:0] hit_entry_mux;
+  reg  [                             1:0] win_valid_mux;
+  reg  [                             7:0] win_offset_mux;
+  reg  [                             5:0] win_type_mux;
+  reg  [                             1:0] win_rvc_mux;
+  reg  [                             1:0] win_phys_mux;
+  reg  [            `HC_WIN_TARGET_W-1:0] win_target_mux;
 
   // s0 read
   assign btb_rd_en_s0  = grant_valid_s0;
@@ -192,7 +195,7 @@ module hc_btb #(
           .window_type   (way_win_type[6*w+:6]),
           .window_rvc    (way_win_rvc[2*w+:2]),
           .window_phys   (way_win_phys[2*w+:2]),
-          .window_target (way_win_target[94*w+:94])
+          .window_target (way_win_target[`HC_WIN_TARGET_W*w+:`HC_WIN_TARGET_W])
       );
     end
   endgenerate
@@ -263,14 +266,14 @@ module hc_btb #(
     win_type_mux   = 6'd0;
     win_rvc_mux    = 2'd0;
     win_phys_mux   = 2'd0;
-    win_target_mux = {94{1'b0}};
+    win_target_mux = {`HC_WIN_TARGET_W{1'b0}};
     for (n = 0; n < HC_BTB_WAYS; n = n + 1) begin
-      win_valid_mux  = win_valid_mux | ({2{select_s1[n]}} & way_win_valid[2*n+:2]);
+      win_valid_mux = win_valid_mux | ({2{select_s1[n]}} & way_win_valid[2*n+:2]);
       win_offset_mux = win_offset_mux | ({8{select_s1[n]}} & way_win_offset[8*n+:8]);
-      win_type_mux   = win_type_mux | ({6{select_s1[n]}} & way_win_type[6*n+:6]);
-      win_rvc_mux    = win_rvc_mux | ({2{select_s1[n]}} & way_win_rvc[2*n+:2]);
-      win_phys_mux   = win_phys_mux | ({2{select_s1[n]}} & way_win_phys[2*n+:2]);
-      win_target_mux = win_target_mux | ({94{select_s1[n]}} & way_win_target[94*n+:94]);
+      win_type_mux = win_type_mux | ({6{select_s1[n]}} & way_win_type[6*n+:6]);
+      win_rvc_mux = win_rvc_mux | ({2{select_s1[n]}} & way_win_rvc[2*n+:2]);
+      win_phys_mux = win_phys_mux | ({2{select_s1[n]}} & way_win_phys[2*n+:2]);
+      win_target_mux = win_target_mux | ({`HC_WIN_TARGET_W{select_s1[n]}} & way_win_target[`HC_WIN_TARGET_W*n+:`HC_WIN_TARGET_W]);
     end
   end
 

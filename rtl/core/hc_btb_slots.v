@@ -5,16 +5,19 @@
 // thread's stack top as its target while the stacks are enabled. The BTB runs
 // one copy per way next to the tag compare and picks the hitting way's result
 // last, which keeps the way mux out of the slot logic on the s1 to s0 loop.
+
+`include "hc_widths.vh"
+
 module hc_btb_slots (
-    input wire [ 61:0] slots,
-    input wire [  3:0] start_offset,
-    input wire [  1:0] bim_direction,
-    input wire [ 47:1] next_window_pc,
-    input wire [47:21] region_same,
-    input wire [47:21] region_next,
-    input wire [47:21] region_prev,
-    input wire         return_enable,
-    input wire [ 47:1] return_target,
+    input wire [`HC_BTB_SLOTS_W-1:0] slots,
+    input wire [                3:0] start_offset,
+    input wire [                1:0] bim_direction,
+    input wire [               47:1] next_window_pc,
+    input wire [              47:21] region_same,
+    input wire [              47:21] region_next,
+    input wire [              47:21] region_prev,
+    input wire                       return_enable,
+    input wire [               47:1] return_target,
 
     output wire [ 3:0] end_offset,
     output wire        taken,
@@ -26,12 +29,12 @@ module hc_btb_slots (
     output wire [ 1:0] push_bits,
 
     // window slots before the block is cut, for the final prediction
-    output wire [ 1:0] window_valid,
-    output wire [ 7:0] window_offset,
-    output wire [ 5:0] window_type,
-    output wire [ 1:0] window_rvc,
-    output wire [ 1:0] window_phys,
-    output wire [93:0] window_target
+    output wire [1:0] window_valid,
+    output wire [7:0] window_offset,
+    output wire [5:0] window_type,
+    output wire [1:0] window_rvc,
+    output wire [1:0] window_phys,
+    output wire [`HC_WIN_TARGET_W-1:0] window_target
 );
 
   `include "hc_params.vh"

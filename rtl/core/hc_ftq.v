@@ -4,6 +4,9 @@
 // the rings round robin through the payload RAM. Resolve, flush and retire are
 // applied in the cycle after the port, in that order, and a flush finds the
 // younger entries by comparing every entry's ring position with the flushed one.
+
+`include "hc_widths.vh"
+
 module hc_ftq #(
     parameter integer ENTRIES    = 64,
     parameter integer IDX_W      = 6,
@@ -17,12 +20,12 @@ module hc_ftq #(
     input wire port_enable, // bpu_ready: port inputs are ignored while low
 
     // s3 allocation; handle is the lowest free entry, valid in the same cycle
-    input  wire             alloc_valid_s3,
-    input  wire [TID_W-1:0] alloc_tid_s3,
-    input  wire [    116:0] alloc_payload_s3,
-    input  wire [    143:0] alloc_ckpt_s3,
-    input  wire [    475:0] alloc_snap_s3,
-    output wire [IDX_W-1:0] alloc_handle_s3,
+    input  wire                     alloc_valid_s3,
+    input  wire [        TID_W-1:0] alloc_tid_s3,
+    input  wire [`HC_PAYLOAD_W-1:0] alloc_payload_s3,
+    input  wire [   `HC_CKPT_W-1:0] alloc_ckpt_s3,
+    input  wire [   `HC_SNAP_W-1:0] alloc_snap_s3,
+    output wire [        IDX_W-1:0] alloc_handle_s3,
 
     // entries held per thread, registered, for the arbiter's credit
     output wire [THREADS*CNT_W-1:0] thread_entries,
@@ -63,29 +66,29 @@ module hc_ftq #(
     input wire [      4:0] rt_count,
 
     // repair, in the flush processing cycle (port cycle + 1), only for a flush without error
-    output wire             repair_valid,
-    output wire [TID_W-1:0] repair_tid,
-    output wire [      1:0] repair_kind,
-    output wire [      3:0] repair_offset,
-    output wire [      2:0] repair_type,
-    output wire             repair_rvc,
-    output wire             repair_taken,
-    output wire [     47:0] repair_pc,
-    output wire [    143:0] repair_ckpt,
+    output wire                  repair_valid,
+    output wire [     TID_W-1:0] repair_tid,
+    output wire [           1:0] repair_kind,
+    output wire [           3:0] repair_offset,
+    output wire [           2:0] repair_type,
+    output wire                  repair_rvc,
+    output wire                  repair_taken,
+    output wire [          47:0] repair_pc,
+    output wire [`HC_CKPT_W-1:0] repair_ckpt,
 
     // training, in u2 (retire port cycle + 2)
-    output wire             train_valid_u2,
-    output wire [TID_W-1:0] train_tid_u2,
-    output wire [IDX_W-1:0] train_handle_u2,
-    output wire [      4:0] train_count_u2,
-    output wire [    475:0] train_snap_u2,
-    output wire [      1:0] train_resolved_u2,
-    output wire [      1:0] train_taken_u2,
-    output wire             train_cut_valid_u2,
-    output wire [      3:0] train_cut_offset_u2,
-    output wire             train_cut_incl_u2,
-    output wire             train_rec_valid_u2,
-    output wire [     57:0] train_rec_u2,
+    output wire                  train_valid_u2,
+    output wire [     TID_W-1:0] train_tid_u2,
+    output wire [     IDX_W-1:0] train_handle_u2,
+    output wire [           4:0] train_count_u2,
+    output wire [`HC_SNAP_W-1:0] train_snap_u2,
+    output wire [           1:0] train_resolved_u2,
+    output wire [           1:0] train_taken_u2,
+    output wire                  train_cut_valid_u2,
+    output wire [           3:0] train_cut_offset_u2,
+    output wire                  train_cut_incl_u2,
+    output wire                  train_rec_valid_u2,
+    output wire [ `HC_REC_W-1:0] train_rec_u2,
 
     // protocol errors, in the processing cycle
     output wire       err_handle_set,

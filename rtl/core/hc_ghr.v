@@ -6,6 +6,9 @@
 // pre-block state from our own s2 and s3 copies and applies the final bits. A
 // repair rebuilds the buffer from the checkpoint, and in the next cycle we
 // refold the thread from the buffer.
+
+`include "hc_widths.vh"
+
 module hc_ghr (
     input wire clk,
     input wire rst_n,
@@ -23,7 +26,7 @@ module hc_ghr (
     output wire [15:0] path_s1,
 
     // pre-block folds of the s1 thread, for the tagged hashes
-    output wire [237:0] fold_s1,
+    output wire [`HC_FOLDS_W-1:0] fold_s1,
 
     // override in s3
     input wire        ovr_valid_s3,

@@ -1,10 +1,13 @@
 // Folded histories of one thread advanced by up to two pushed bits
+
+`include "hc_widths.vh"
+
 module hc_ghr_fold_push (
-    input  wire [237:0] folds,
-    input  wire [ 13:0] outgoing,
-    input  wire [  1:0] push_count,
-    input  wire [  1:0] push_bits,
-    output wire [237:0] folds_next
+    input wire [`HC_FOLDS_W-1:0] folds,
+    input wire [13:0] outgoing,
+    input wire [1:0] push_count,
+    input wire [1:0] push_bits,
+    output wire [`HC_FOLDS_W-1:0] folds_next
 );
 
   `include "hc_params.vh"

@@ -5,13 +5,16 @@
 // tables and read them, and in s2 the final block is rebuilt from the tagged
 // directions and registered with its override flag. In s3 the block goes into
 // the FTQ, and an override kills the thread's younger blocks and redirects it.
+
+`include "hc_widths.vh"
+
 module hc_tage #(
     // Fewer rows than HC_BIM_ROWS and HC_TAGE_ROWS are for layout only. Each
     // RAM is then addressed by the low bits of its full-size row index.
-    parameter integer BIM_ROWS   = 512,
-    parameter integer BIM_ROW_W  = 9,
-    parameter integer TAGE_ROWS  = 1024,
-    parameter integer TAGE_ROW_W = 10
+    parameter integer BIM_ROWS   = `HC_BIM_ROWS,
+    parameter integer BIM_ROW_W  = `HC_BIM_ROW_W,
+    parameter integer TAGE_ROWS  = `HC_TAGE_ROWS,
+    parameter integer TAGE_ROW_W = `HC_TAGE_ROW_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -26,46 +29,46 @@ module hc_tage #(
     output wire [BIM_ROW_W-1:0] bim_rd_row_s0,
 
     // training writes
-    input wire                 bim_wr_en,
-    input wire [BIM_ROW_W-1:0] bim_wr_row,
-    input wire [         63:0] bim_wr_data,
-    input wire [         63:0] bim_wr_mask,
+    input wire                      bim_wr_en,
+    input wire [     BIM_ROW_W-1:0] bim_wr_row,
+    input wire [`HC_BIM_DATA_W-1:0] bim_wr_data,
+    input wire [`HC_BIM_DATA_W-1:0] bim_wr_mask,
 
     input wire [6:0] tage_wr_en,
-    input wire [7*TAGE_ROW_W-1:0] tage_wr_row,
-    input wire [307:0] tage_wr_data,
-    input wire [307:0] tage_wr_mask,
+    input wire [`HC_TAGE_TABLES*TAGE_ROW_W-1:0] tage_wr_row,
+    input wire [`HC_TAGE_DATA_ALL_W-1:0] tage_wr_data,
+    input wire [`HC_TAGE_DATA_ALL_W-1:0] tage_wr_mask,
 
     // s1 block from the BTB
-    input  wire        valid_s1,
-    input  wire [ 1:0] tid_s1,
-    input  wire [47:1] pc_s1,
-    input  wire [ 3:0] end_offset_s1,
-    input  wire        taken_s1,
-    input  wire        hit_s1,
-    input  wire [ 1:0] hit_way_s1,
-    input  wire [ 3:0] way_valid_s1,
-    input  wire [76:0] hit_entry_s1,
-    output wire [ 1:0] bim_direction_s1,
+    input  wire                       valid_s1,
+    input  wire [                1:0] tid_s1,
+    input  wire [               47:1] pc_s1,
+    input  wire [                3:0] end_offset_s1,
+    input  wire                       taken_s1,
+    input  wire                       hit_s1,
+    input  wire [                1:0] hit_way_s1,
+    input  wire [                3:0] way_valid_s1,
+    input  wire [`HC_BTB_ENTRY_W-1:0] hit_entry_s1,
+    output wire [                1:0] bim_direction_s1,
 
     // window slots of the s1 block, in offset order
-    input wire [ 1:0] win_valid_s1,
-    input wire [ 7:0] win_offset_s1,
-    input wire [ 5:0] win_type_s1,
-    input wire [ 1:0] win_rvc_s1,
-    input wire [ 1:0] win_phys_s1,
-    input wire [93:0] win_target_s1,
+    input wire [1:0] win_valid_s1,
+    input wire [7:0] win_offset_s1,
+    input wire [5:0] win_type_s1,
+    input wire [1:0] win_rvc_s1,
+    input wire [1:0] win_phys_s1,
+    input wire [`HC_WIN_TARGET_W-1:0] win_target_s1,
 
     // pre-block history and return stack of the s1 thread
-    input wire [  9:0] head_s1,
-    input wire [ 15:0] path_s1,
-    input wire [237:0] fold_s1,
-    input wire [  3:0] ras_ptr_s1,
-    input wire [ 47:1] ras_top_s1,
+    input wire [9:0] head_s1,
+    input wire [15:0] path_s1,
+    input wire [`HC_FOLDS_W-1:0] fold_s1,
+    input wire [3:0] ras_ptr_s1,
+    input wire [47:1] ras_top_s1,
 
     // tagged read of the s1 block
-    output wire                    tage_rd_en_s1,
-    output wire [7*TAGE_ROW_W-1:0] tage_rd_row_s1,
+    output wire                                  tage_rd_en_s1,
+    output wire [`HC_TAGE_TABLES*TAGE_ROW_W-1:0] tage_rd_row_s1,
 
     input wire [15:0] usealt_ctr,
 
@@ -89,11 +92,11 @@ module hc_tage #(
     output wire [ 1:0] ovr_path_bits_s3,
 
     // FTQ allocation
-    output wire         alloc_valid_s3,
-    output wire [  1:0] alloc_tid_s3,
-    output wire [116:0] alloc_payload_s3,
-    output wire [143:0] alloc_ckpt_s3,
-    output wire [475:0] alloc_snap_s3
+    output wire                     alloc_valid_s3,
+    output wire [              1:0] alloc_tid_s3,
+    output wire [`HC_PAYLOAD_W-1:0] alloc_payload_s3,
+    output wire [   `HC_CKPT_W-1:0] alloc_ckpt_s3,
+    output wire [   `HC_SNAP_W-1:0] alloc_snap_s3
 );
 
   `include "hc_params.vh"

@@ -1,12 +1,15 @@
 // Index and tag hashes of the seven tagged tables for the s1 block
-module hc_tage_hash (
-    input wire [ 28:5] pc,
-    input wire [  1:0] tid,
-    input wire [ 10:0] path,
-    input wire [237:0] folds,
 
-    output wire [76:0] index,
-    output wire [83:0] tag
+`include "hc_widths.vh"
+
+module hc_tage_hash (
+    input wire [28:5] pc,
+    input wire [1:0] tid,
+    input wire [10:0] path,
+    input wire [`HC_FOLDS_W-1:0] folds,
+
+    output wire [`HC_TAGE_IDX_ALL_W-1:0] index,
+    output wire [`HC_TAGE_TAG_ALL_W-1:0] tag
 );
 
   `include "hc_params.vh"

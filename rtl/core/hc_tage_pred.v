@@ -6,32 +6,35 @@
 // gets its final direction, and we cut the final block at its first taken
 // slot the same way the BTB cuts the fast one. The block is overridden when
 // its end or taken bit differs from the fast block.
+
+`include "hc_widths.vh"
+
 module hc_tage_pred (
     // tagged rows and the block's hashes
-    input wire [307:0] rows,
-    input wire [  6:0] index_low,
-    input wire [ 83:0] tag,
-    input wire [  1:0] tid,
-    input wire         tage_en,
-    input wire [  3:0] use_alt_ctr,
-    input wire [  1:0] bim_dir,
+    input wire [`HC_TAGE_DATA_ALL_W-1:0] rows,
+    input wire [                    6:0] index_low,
+    input wire [ `HC_TAGE_TAG_ALL_W-1:0] tag,
+    input wire [                    1:0] tid,
+    input wire                           tage_en,
+    input wire [                    3:0] use_alt_ctr,
+    input wire [                    1:0] bim_dir,
 
     // window slots and the fast block
-    input wire [47:5] pc,
-    input wire [ 1:0] win_valid,
-    input wire [ 7:0] win_offset,
-    input wire [ 5:0] win_type,
-    input wire [ 1:0] win_rvc,
-    input wire [ 1:0] win_phys,
-    input wire [93:0] win_target,
-    input wire [ 3:0] fast_end_offset,
-    input wire        fast_taken,
+    input wire [                47:5] pc,
+    input wire [                 1:0] win_valid,
+    input wire [                 7:0] win_offset,
+    input wire [                 5:0] win_type,
+    input wire [                 1:0] win_rvc,
+    input wire [                 1:0] win_phys,
+    input wire [`HC_WIN_TARGET_W-1:0] win_target,
+    input wire [                 3:0] fast_end_offset,
+    input wire                        fast_taken,
 
     // lookup
-    output wire [  6:0] hit,
-    output wire [153:0] entry,
-    output reg  [  2:0] provider,
-    output reg  [  2:0] alternate,
+    output wire [6:0] hit,
+    output wire [`HC_TAGE_ENTRY_ALL_W-1:0] entry,
+    output reg [2:0] provider,
+    output reg [2:0] alternate,
 
     // per block slot, zero unless the slot is conditional
     output wire [1:0] provider_dir,

@@ -4,49 +4,52 @@
 // its rows, and enters a four-packet write buffer in u3 unless the buffer is
 // full. The buffer shares each tagged port with the aging sweep, and after
 // reset the initialization sweep owns every port.
+
+`include "hc_widths.vh"
+
 module hc_upd (
     input wire clk,
     input wire rst_n,
 
     // retired block from the FTQ, in u2
-    input wire         train_valid_u2,
-    input wire [  1:0] train_tid_u2,
-    input wire [  4:0] train_count_u2,
-    input wire [475:0] train_snap_u2,
-    input wire [  1:0] train_resolved_u2,
-    input wire [  1:0] train_taken_u2,
-    input wire         train_cut_valid_u2,
-    input wire [  3:0] train_cut_offset_u2,
-    input wire         train_cut_incl_u2,
-    input wire         train_rec_valid_u2,
-    input wire [ 57:0] train_rec_u2,
+    input wire                  train_valid_u2,
+    input wire [           1:0] train_tid_u2,
+    input wire [           4:0] train_count_u2,
+    input wire [`HC_SNAP_W-1:0] train_snap_u2,
+    input wire [           1:0] train_resolved_u2,
+    input wire [           1:0] train_taken_u2,
+    input wire                  train_cut_valid_u2,
+    input wire [           3:0] train_cut_offset_u2,
+    input wire                  train_cut_incl_u2,
+    input wire                  train_rec_valid_u2,
+    input wire [ `HC_REC_W-1:0] train_rec_u2,
 
     // control
     input wire       ctrl_age_en,
     input wire [4:0] age_period,
 
     // rows read by the prediction this cycle
-    input wire        btb_rd_en_s0,
-    input wire [ 9:0] btb_rd_row_s0,
-    input wire        bim_rd_en_s0,
-    input wire [ 8:0] bim_rd_row_s0,
-    input wire        tage_rd_en_s1,
-    input wire [69:0] tage_rd_row_s1,
+    input wire                          btb_rd_en_s0,
+    input wire [     `HC_BTB_SET_W-1:0] btb_rd_row_s0,
+    input wire                          bim_rd_en_s0,
+    input wire [     `HC_BIM_ROW_W-1:0] bim_rd_row_s0,
+    input wire                          tage_rd_en_s1,
+    input wire [`HC_TAGE_ROW_ALL_W-1:0] tage_rd_row_s1,
 
     // table write ports
-    output wire [  3:0] btb_wr_en,
-    output wire [  9:0] btb_wr_row,
-    output wire [ 76:0] btb_wr_data,
-    output wire [ 76:0] btb_wr_mask,
-    output wire         bim_wr_en,
-    output wire [  8:0] bim_wr_row,
-    output wire [ 63:0] bim_wr_data,
-    output wire [ 63:0] bim_wr_mask,
-    output wire [  6:0] tage_wr_en,
-    output wire [ 69:0] tage_wr_row,
-    output wire [307:0] tage_wr_data,
-    output wire [307:0] tage_wr_mask,
-    output wire [  6:0] tage_wr_age,
+    output wire [                    3:0] btb_wr_en,
+    output wire [      `HC_BTB_SET_W-1:0] btb_wr_row,
+    output wire [    `HC_BTB_ENTRY_W-1:0] btb_wr_data,
+    output wire [    `HC_BTB_ENTRY_W-1:0] btb_wr_mask,
+    output wire                           bim_wr_en,
+    output wire [      `HC_BIM_ROW_W-1:0] bim_wr_row,
+    output wire [     `HC_BIM_DATA_W-1:0] bim_wr_data,
+    output wire [     `HC_BIM_DATA_W-1:0] bim_wr_mask,
+    output wire [                    6:0] tage_wr_en,
+    output wire [ `HC_TAGE_ROW_ALL_W-1:0] tage_wr_row,
+    output wire [`HC_TAGE_DATA_ALL_W-1:0] tage_wr_data,
+    output wire [`HC_TAGE_DATA_ALL_W-1:0] tage_wr_mask,
+    output wire [                    6:0] tage_wr_age,
 
     // sweeps
     output wire sweep_busy,

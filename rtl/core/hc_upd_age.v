@@ -3,6 +3,9 @@
 // column (bit 7, then bit 6 on the next sweep) in every row of the seven
 // tables. Each table walks its own row pointer and asks the write buffer for
 // the table's port, which it shares with the buffered writes.
+
+`include "hc_widths.vh"
+
 module hc_upd_age (
     input wire clk,
     input wire rst_n,
@@ -14,10 +17,10 @@ module hc_upd_age (
 
     input wire [6:0] age_grant,
 
-    output wire [ 6:0] age_request,
-    output wire [69:0] age_wr_row,
-    output wire [21:0] age_entry_mask,
-    output wire        age_busy
+    output wire [                   6:0] age_request,
+    output wire [`HC_TAGE_ROW_ALL_W-1:0] age_wr_row,
+    output wire [  `HC_TAGE_ENTRY_W-1:0] age_entry_mask,
+    output wire                          age_busy
 );
 
   // The shared include defines every field of the block, most unused here.

@@ -2,29 +2,32 @@
 // recent record or the snapshot entry, train block slot 0 and then slot 1 on
 // what slot 0 left, and write back only the fields that moved. The thread's
 // use-alternate counter goes through the same two steps.
+
+`include "hc_widths.vh"
+
 module hc_upd_tage (
-    input wire         train_valid_u2,
-    input wire [  1:0] train_tid_u2,
-    input wire [475:0] train_snap_u2,
-    input wire [  1:0] train_resolved_u2,
-    input wire [  1:0] train_taken_u2,
-    input wire         train_cut_valid_u2,
-    input wire [  3:0] train_cut_offset_u2,
-    input wire         train_cut_incl_u2,
-    input wire [ 15:0] lfsr_u2,
-    input wire [ 15:0] usealt_ctr,
+    input wire                  train_valid_u2,
+    input wire [           1:0] train_tid_u2,
+    input wire [`HC_SNAP_W-1:0] train_snap_u2,
+    input wire [           1:0] train_resolved_u2,
+    input wire [           1:0] train_taken_u2,
+    input wire                  train_cut_valid_u2,
+    input wire [           3:0] train_cut_offset_u2,
+    input wire                  train_cut_incl_u2,
+    input wire [          15:0] lfsr_u2,
+    input wire [          15:0] usealt_ctr,
 
-    output wire [ 76:0] tage_idx_u2,
-    input  wire [  6:0] recent_hit_u2,
-    input  wire [153:0] recent_entry_u2,
+    output wire [`HC_TAGE_IDX_ALL_W-1:0] tage_idx_u2,
+    input wire [6:0] recent_hit_u2,
+    input wire [`HC_TAGE_ENTRY_ALL_W-1:0] recent_entry_u2,
 
-    output wire [  6:0] tage_wr_valid_u2,
-    output wire [153:0] tage_wr_entry_u2,
-    output wire [153:0] tage_wr_mask_u2,
-    output wire         usealt_wr_u2,
-    output wire [  3:0] usealt_value_u2,
-    output wire         alloc_attempt_u2,
-    output wire         bim_step_en_u2
+    output wire [                     6:0] tage_wr_valid_u2,
+    output wire [`HC_TAGE_ENTRY_ALL_W-1:0] tage_wr_entry_u2,
+    output wire [`HC_TAGE_ENTRY_ALL_W-1:0] tage_wr_mask_u2,
+    output wire                            usealt_wr_u2,
+    output wire [                     3:0] usealt_value_u2,
+    output wire                            alloc_attempt_u2,
+    output wire                            bim_step_en_u2
 );
 
   // The shared include defines every field of the block, most unused here.

@@ -3,6 +3,9 @@
 // counter. A wrong final direction allocates in one of the two lowest free
 // tables above the provider or wears down every table above it, unless the
 // provider was new and right and only the use-alternate choice failed.
+
+`include "hc_widths.vh"
+
 module hc_upd_tage_slot (
     input wire       step_valid,
     input wire       step_phys,
@@ -16,15 +19,15 @@ module hc_upd_tage_slot (
     input wire       lfsr_pick,
     input wire [1:0] tid,
 
-    input wire [ 83:0] tags,
-    input wire [153:0] entry_in,
-    input wire [  3:0] usealt_in,
-    input wire [  6:0] alloc_in,
+    input wire [`HC_TAGE_TAG_ALL_W-1:0] tags,
+    input wire [`HC_TAGE_ENTRY_ALL_W-1:0] entry_in,
+    input wire [3:0] usealt_in,
+    input wire [6:0] alloc_in,
 
-    output wire [153:0] entry_out,
-    output wire [  3:0] usealt_out,
-    output wire [  6:0] alloc_out,
-    output wire         attempt
+    output wire [`HC_TAGE_ENTRY_ALL_W-1:0] entry_out,
+    output wire [                     3:0] usealt_out,
+    output wire [                     6:0] alloc_out,
+    output wire                            attempt
 );
 
   // The shared include defines every field of the block, most unused here.

@@ -1,13 +1,15 @@
 // Hogchoker-BPU shared parameters and field layouts
-// Included inside module bodies, so everything here is a localparam.
+// Included inside module bodies, so everything here is a localparam. Sizes
+// that also size ports take their values from hc_widths.vh.
+`include "hc_widths.vh"
 
 // Threads and addresses
 localparam integer HC_THREADS      = 4;
 localparam integer HC_TID_W        = 2;
-localparam integer HC_VADDR_W      = 48;
+localparam integer HC_VADDR_W      = `HC_VADDR_W;
 localparam integer HC_OFFSET_W     = 4;   // halfword offset in a 32-byte window
 localparam integer HC_WINDOW_LSB   = 5;
-localparam integer HC_SLOTS        = 2;
+localparam integer HC_SLOTS        = `HC_SLOTS;
 localparam integer HC_RETIRE_CNT_W = 5;   // 0 to 16 instructions
 
 // Branch types
@@ -27,9 +29,9 @@ localparam [1:0] HC_FLUSH_NOTBRANCH  = 2'd3;
 localparam integer HC_FLUSH_KIND_W   = 2;
 
 // BTB geometry
-localparam integer HC_BTB_WAYS     = 4;
-localparam integer HC_BTB_SETS     = 1024;
-localparam integer HC_BTB_SET_W    = 10;
+localparam integer HC_BTB_WAYS     = `HC_BTB_WAYS;
+localparam integer HC_BTB_SETS     = `HC_BTB_SETS;
+localparam integer HC_BTB_SET_W    = `HC_BTB_SET_W;
 localparam integer HC_BTB_TAG_W    = 12;
 
 // BTB slot layout
@@ -41,7 +43,7 @@ localparam integer HC_SLOT_RVC_BIT   = 22;
 localparam integer HC_SLOT_TYPE_LSB  = 23;
 localparam integer HC_SLOT_OFF_LSB   = 26;
 localparam integer HC_SLOT_VALID_BIT = 30;
-localparam integer HC_SLOT_W         = 31;
+localparam integer HC_SLOT_W         = `HC_SLOT_W;
 
 // Region delta of a stored target (bits 47:21 against the block's)
 localparam [1:0] HC_DELTA_SAME = 2'b00;
@@ -55,28 +57,28 @@ localparam integer HC_BTB_SLOT1_LSB = 31;
 localparam integer HC_BTB_TAG_LSB   = 62;
 localparam integer HC_BTB_TID_LSB   = 74;
 localparam integer HC_BTB_VALID_BIT = 76;
-localparam integer HC_BTB_ENTRY_W   = 77;
+localparam integer HC_BTB_ENTRY_W   = `HC_BTB_ENTRY_W;
 
 // Bimodal base: 8,192 entries of two 2-bit counters, 16 entries per 64-bit row
 localparam integer HC_BIM_IDX_W     = 13;
-localparam integer HC_BIM_ROWS      = 512;
-localparam integer HC_BIM_ROW_W     = 9;
+localparam integer HC_BIM_ROWS      = `HC_BIM_ROWS;
+localparam integer HC_BIM_ROW_W     = `HC_BIM_ROW_W;
 localparam integer HC_BIM_ENTRY_W   = 4;
-localparam integer HC_BIM_DATA_W    = 64;
+localparam integer HC_BIM_DATA_W    = `HC_BIM_DATA_W;
 localparam [1:0]   HC_CTR2_INIT     = 2'b01;
 localparam [1:0]   HC_CTR2_NEW      = 2'b10;
 
 // Tagged tables
-localparam integer HC_TAGE_TABLES   = 7;
+localparam integer HC_TAGE_TABLES   = `HC_TAGE_TABLES;
 localparam integer HC_TAGE_ENTRIES  = 2048;
-localparam integer HC_TAGE_IDX_W    = 11;
-localparam integer HC_TAGE_TAG_W    = 12;
+localparam integer HC_TAGE_IDX_W    = `HC_TAGE_IDX_W;
+localparam integer HC_TAGE_TAG_W    = `HC_TAGE_TAG_W;
 localparam integer HC_TAGE_CTR_W    = 3;
 localparam integer HC_TAGE_U_W      = 2;
-localparam integer HC_TAGE_ENTRY_W  = 22;
-localparam integer HC_TAGE_ROWS     = 1024;
-localparam integer HC_TAGE_ROW_W    = 10;
-localparam integer HC_TAGE_DATA_W   = 44;
+localparam integer HC_TAGE_ENTRY_W  = `HC_TAGE_ENTRY_W;
+localparam integer HC_TAGE_ROWS     = `HC_TAGE_ROWS;
+localparam integer HC_TAGE_ROW_W    = `HC_TAGE_ROW_W;
+localparam integer HC_TAGE_DATA_W   = `HC_TAGE_DATA_W;
 localparam integer HC_HIST_LEN_1    = 5;
 localparam integer HC_HIST_LEN_2    = 11;
 localparam integer HC_HIST_LEN_3    = 25;
@@ -105,7 +107,7 @@ localparam integer HC_FOLD_TAG2_W   = 11;
 localparam integer HC_FOLD_IDX_LSB  = 0;
 localparam integer HC_FOLD_TAG1_LSB = 77;
 localparam integer HC_FOLD_TAG2_LSB = 161;
-localparam integer HC_FOLDS_W       = 238;
+localparam integer HC_FOLDS_W       = `HC_FOLDS_W;
 localparam integer HC_OUTGOING_W    = 14;  // bit 2*(i-1)+k: bit leaving table i on push k
 
 // Global and path history
@@ -166,7 +168,7 @@ localparam integer HC_PL_SVALID_LSB  = 99;
 localparam integer HC_PL_SOFF_LSB    = 101;
 localparam integer HC_PL_STYPE_LSB   = 109;
 localparam integer HC_PL_STAKEN_LSB  = 115;
-localparam integer HC_PAYLOAD_W      = 117;
+localparam integer HC_PAYLOAD_W      = `HC_PAYLOAD_W;
 
 // Repair checkpoint, written at s3 and read at flush
 localparam integer HC_CK_HEAD_LSB    = 0;
@@ -179,7 +181,7 @@ localparam integer HC_CK_SRVC_LSB    = 89;
 localparam integer HC_CK_STAKEN_LSB  = 91;
 localparam integer HC_CK_RASPTR_LSB  = 93;
 localparam integer HC_CK_RASTOP_LSB  = 97;   // ras_top[47:1]
-localparam integer HC_CKPT_W         = 144;
+localparam integer HC_CKPT_W         = `HC_CKPT_W;
 
 // Training snapshot, written at s3 and read at retire
 localparam integer HC_SN_HIT_BIT     = 0;
@@ -201,7 +203,7 @@ localparam integer HC_SN_FDIR_LSB    = 159;
 localparam integer HC_SN_TIDX_LSB    = 161;  // 11 bits per table
 localparam integer HC_SN_TTAG_LSB    = 238;  // 12 bits per table
 localparam integer HC_SN_TENT_LSB    = 322;  // 22 bits per table
-localparam integer HC_SNAP_W         = 476;
+localparam integer HC_SNAP_W         = `HC_SNAP_W;
 
 // Flush record, written at flush and read at retire
 localparam integer HC_RC_KIND_LSB    = 0;
@@ -210,4 +212,4 @@ localparam integer HC_RC_TYPE_LSB    = 6;
 localparam integer HC_RC_RVC_BIT     = 9;
 localparam integer HC_RC_TAKEN_BIT   = 10;
 localparam integer HC_RC_PC_LSB      = 11;   // redirect_pc[47:1]
-localparam integer HC_REC_W          = 58;
+localparam integer HC_REC_W          = `HC_REC_W;

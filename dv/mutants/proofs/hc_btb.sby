@@ -1,4 +1,4 @@
-# refute: win_target_mux = {94{1'b0}}; ==> win_target_mux = {{93{1'b0}}, 1'b1};
+# refute: win_target_mux = {`HC_WIN_TARGET_W{1'b0}}; ==> win_target_mux = {{(`HC_WIN_TARGET_W - 1){1'b0}}, 1'b1};
 [options]
 mode bmc
 depth 2
@@ -22,6 +22,7 @@ hierarchy -top miter
 
 [files]
 hc_params.vh ../../../rtl/include/hc_params.vh
+hc_widths.vh ../../../rtl/include/hc_widths.vh
 hc_btb.v ../../../rtl/core/hc_btb.v
 hc_btb_slots.v ../../../rtl/core/hc_btb_slots.v
 fv_ram_cut.v

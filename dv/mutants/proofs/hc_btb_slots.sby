@@ -16,6 +16,7 @@ opt_clean
 
 [files]
 hc_params.vh ../../../rtl/include/hc_params.vh
+hc_widths.vh ../../../rtl/include/hc_widths.vh
 hc_btb_slots.v ../../../rtl/core/hc_btb_slots.v
 fv_btb_slots_miter.sv
 hc_btb_slots_mutant.v

@@ -16,6 +16,7 @@ setundef -zero
 
 [files]
 hc_params.vh ../../../rtl/include/hc_params.vh
+hc_widths.vh ../../../rtl/include/hc_widths.vh
 hc_ram_1r1w.sv ../../../formal/hc_ram_1r1w.sv
 hc_ftq_first_free.v ../../../rtl/core/hc_ftq_first_free.v
 hc_ftq_fetch.v ../../../rtl/core/hc_ftq_fetch.v

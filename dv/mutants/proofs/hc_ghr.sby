@@ -23,6 +23,7 @@ hierarchy -top miter
 
 [files]
 hc_params.vh ../../../rtl/include/hc_params.vh
+hc_widths.vh ../../../rtl/include/hc_widths.vh
 hc_ghr.v ../../../rtl/core/hc_ghr.v
 core ../../../rtl/core
 hc_ghr_mutant.v

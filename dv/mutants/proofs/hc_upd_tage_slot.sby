@@ -19,5 +19,6 @@ hierarchy -top miter
 
 [files]
 hc_params.vh ../../../rtl/include/hc_params.vh
+hc_widths.vh ../../../rtl/include/hc_widths.vh
 hc_upd_tage_slot.v ../../../rtl/core/hc_upd_tage_slot.v
 hc_upd_tage_slot_mutant.v
