@@ -58,22 +58,43 @@ equivalent or waived. It calls::
 
    scripts/mutants.py run --jobs 8 --timeout 900
 
-``--id M007,M012`` runs a few rows. Every test command is first run once on
-an unmutated copy of the working tree (the baseline). If a baseline fails,
-the rows under that test are marked ``baseline-fail`` and the run fails.
+``--id M007,M012`` runs a few rows. Every test command is first run on an
+unmutated copy of the working tree (the baseline), and a row starts once
+the baseline of its own test has passed. If a baseline fails, the rows
+under that test are marked ``baseline-fail`` and the run fails. Each unit
+testbench has a baseline of its own. The top-level commands share one,
+a single run of ``dv/run_tests.sh`` with all their name filters joined,
+so the testbench is built once and a test named by several rows runs
+once. That run goes on past a failure and gets the time limits of all
+those commands added up. A command passes it when its filter selects at
+least one test and every test it selects passes or is a known failure.
+The unit rows are queued first, so they run while the top-level baseline
+is still going.
+
 Each mutant is then copied to ``build/mutants/<id>``, linted with Verilator
 and run with its test from the root of the copy. A row is found by its old
 text, and where that text appears more than once, the copy nearest to the
-recorded line is taken.
+recorded line is taken. The copy builds its testbench once and runs all of
+the row's tests on it. A row's top-level tests stop at the first failure
+that is not a known failure (``STOP_AT_FAIL``), because that failure
+already kills the row.
 
-The unit testbenches in the copies build their generated C++ with
-``-O0``, passed to Verilator's make through ``MAKEFLAGS``. The top-level
-testbench keeps ``-O2``, because ``dv/run_tests.sh`` passes it after
-those flags. Every copy compiles through ccache where it is installed,
-with one cache in ``build/ccache``, so a copy recompiles only the C++ that
-its fault changed. A row's top-level tests stop at the first failure that
-is not a known failure (``STOP_AT_FAIL``), because that failure already
-kills the row.
+The builds are plain ones (``COVERAGE=0``). The unit testbenches build
+their generated C++ with ``-O0``, passed to Verilator's make through
+``MAKEFLAGS``. The top-level testbench keeps ``-O2``, because
+``dv/run_tests.sh`` passes it after those flags. Every copy compiles
+through ccache where it is installed, with one cache in ``build/ccache``.
+By default Verilator packs the model into as many compile units as build
+jobs, so a one-line fault would recompile half of the model. The script
+therefore passes ``--output-groups 0 --output-split 3000
+--output-split-cfuncs 3000`` to the top-level build (``TB_EXTRA``) and to
+the unit builds (``UNIT_EXTRA``). The top-level model then comes out as
+about a hundred files, and a fault usually changes one to three of them,
+which are all that ccache has to compile. A fault that adds or removes a
+signal changes the model's class header, and then every file is compiled
+again (M029 is one). The unit scripts give Verilator their sources by
+relative path, because Verilator writes the file names into the C++ and
+an absolute path would differ in every copy.
 
 ==============  ==============================================================
 Verdict         Meaning
@@ -84,7 +105,7 @@ equivalent      The test passed, the row is marked equivalent and its proof
                 passed (see below).
 waived          The test passed and the row carries a written waiver.
 survived        The test passed with the fault in place, or a proof did not pass.
-no-build        Lint failed, or the test's build reported the mutated line.
+no-build        Lint failed, or the test's build failed.
 timeout         The wall-clock limit (``--timeout``) ran out. This is not a kill.
 baseline-fail   The test fails without the fault, so the mutant is not judged.
 line-gone       The row's old text is no longer in its file.

@@ -24,6 +24,7 @@ SEED_TEXT = b"hogchoker-bpu mutant draw"
 MAX_WAIVERS = 2
 PASSING = ("killed", "equivalent", "waived")
 UNIT_TESTS = {"hc_ftq": "dv/unit/ftq/run.sh", "hc_upd": "dv/unit/upd/run.sh", "hc_ghr": "dv/unit/ghr/run.sh"}
+TOP_COMMAND = re.compile(r"^dv/run_tests\.sh '([\w|]+)'$")
 
 # Drawing
 DECLARATION = re.compile(
@@ -275,7 +276,11 @@ def run(command, cwd, timeout, environment=None):
 
 # Verilator's own make reads MAKEFLAGS. The unit testbenches inline every task
 # into one huge function, which takes minutes at -Os and seconds at -O0.
-TEST_ENVIRONMENT = dict(os.environ, MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
+# OPT_SLOW keeps Verilator's empty default, which the compiler takes as -O0.
+# Spelled like OPT_FAST, it would make ccache file the fast and the slow
+# precompiled header under one key and hand a copy the wrong one, so that
+# none of its fast objects hit.
+TEST_ENVIRONMENT = dict(os.environ, MAKEFLAGS="OPT_FAST=-O0 OPT_GLOBAL=-O0",
                         GIT_CEILING_DIRECTORIES=WORK, TMPDIR="/tmp")
 for name in ("MFLAGS", "MAKELEVEL"):
     TEST_ENVIRONMENT.pop(name, None)
@@ -286,6 +291,15 @@ for name in ("MFLAGS", "MAKELEVEL"):
 CACHE = os.path.join(ROOT, "build", "ccache")
 if shutil.which("ccache"):
     TEST_ENVIRONMENT.update(OBJCACHE="ccache", CCACHE_DIR=CACHE, CCACHE_BASEDIR=ROOT, CCACHE_NOHASHDIR="1")
+
+# Verilator groups its C++ into as many files as build jobs by default, so a
+# one-line fault recompiled half of the model. Small files and functions keep
+# a fault's change to a few objects, and ccache supplies the rest.
+SPLIT = "--output-groups 0 --output-split 3000 --output-split-cfuncs 3000"
+TEST_ENVIRONMENT.update(TB_EXTRA=SPLIT, UNIT_EXTRA=SPLIT)
+
+# Plain builds without coverage, which would only slow the test down
+TEST_ENVIRONMENT["COVERAGE"] = "0"
 
 # A row is killed by its first failing test, so the top-level script starts no
 # further test after one
@@ -305,20 +319,43 @@ def lint(tree, unit):
                tree, 600)
 
 
-def baseline(command, units, timeout, index):
-    """The unfaulted copy must lint and pass the test, or no mutant under it can be judged."""
-    tree = copy_tree(f"baseline-{index}")
+def baseline(commands, units, timeout, name):
+    """The unfaulted copy must lint and pass each test command, or no mutant under it can be judged.
+
+    Top-level commands that differ only in their name filter share one run of
+    all their tests, so the testbench is built once and a test that several
+    rows name runs once. That run has the time limits of all those commands,
+    goes on past a failure, and a command passes when its filter selects a test
+    and every test it selects passed or is a known failure.
+    """
+    tree = copy_tree(name)
     for unit in units:
         output, status = lint(tree, unit)
         if status != 0:
             print(f"baseline: {unit} does not lint\n{output[-2000:]}", flush=True)
-            return False
+            return {command: False for command in commands}
     started = time.time()
-    output, status = run(command, tree, timeout, TEST_ENVIRONMENT)
-    print(f"baseline: '{command}' {'passes' if status == 0 else f'fails ({status})'} in {time.time() - started:.0f} s"
-          + ("" if status == 0 else "\n" + output[-2000:]), flush=True)
+    if len(commands) == 1:
+        output, status = run(commands[0], tree, timeout, TEST_ENVIRONMENT)
+        passing = {commands[0]: status == 0}
+    else:
+        filters = {command: TOP_COMMAND.match(command).group(1) for command in commands}
+        output, status = run(f"dv/run_tests.sh '{'|'.join(filters.values())}'", tree, timeout * len(commands),
+                             dict(TEST_ENVIRONMENT, STOP_AT_FAIL="0"))
+        outcomes = {test: outcome for outcome, test in re.findall(r"^(PASS|FAIL|KNOWN|SKIP) +(\S+)", output, re.M)}
+        passing = {}
+        for command, pattern in filters.items():
+            selected = [outcomes[test] for test in outcomes if re.search(pattern, test)]
+            passing[command] = (status != "timeout" and bool(selected)
+                                and all(outcome in ("PASS", "KNOWN") for outcome in selected))
+    seconds = time.time() - started
+    for command in commands:
+        print(f"baseline: '{command}' {'passes' if passing[command] else f'fails ({status})'} in {seconds:.0f} s",
+              flush=True)
+    if not all(passing.values()):
+        print(output[-2000:], flush=True)
     shutil.rmtree(tree, ignore_errors=True)
-    return status == 0
+    return passing
 
 
 def judge(row, number, timeout):
@@ -337,6 +374,8 @@ def judge(row, number, timeout):
             verdict, note = "timeout", f"over {timeout} s, not a kill"
         elif status != 0 and mentioned:
             verdict, note = "no-build", "the test build rejected the mutated line"
+        elif status != 0 and re.search(r"^build failed", output, re.M):
+            verdict, note = "no-build", "the test build failed"
         elif status != 0:
             verdict, note = "killed", f"exit {status}"
         elif row["waiver"].startswith("equivalent"):
@@ -428,20 +467,29 @@ def command_run(arguments):
         else:
             located.append((row, number))
 
+    # One baseline for the top-level commands, started first because it is the
+    # longest, and one for each other command
     tests = sorted({row["test"] for row, _ in located})
+    top = [test for test in tests if TOP_COMMAND.match(test)]
+    groups = ([top] if top else []) + [[test] for test in tests if test not in top]
     with concurrent.futures.ThreadPoolExecutor(arguments.jobs) as pool:
-        passing = dict(zip(tests, pool.map(
-            lambda index: baseline(tests[index], sorted({row["file"] for row, _ in located
-                                                         if row["test"] == tests[index]}), arguments.timeout, index),
-            range(len(tests)))))
-        judged = []
-        for row, number in located:
-            if passing[row["test"]]:
-                judged.append((row, number))
-            else:
-                results[row["id"]] = {"id": row["id"], "verdict": "baseline-fail", "seconds": "0",
-                                      "note": "the test fails without the fault"}
-        for result in pool.map(lambda pair: judge(*pair, arguments.timeout), judged):
+        baselines = {}
+        for index, group in enumerate(groups):
+            units = sorted({row["file"] for row, _ in located if row["test"] in group})
+            future = pool.submit(baseline, group, units, arguments.timeout, f"baseline-{index}")
+            baselines.update({test: future for test in group})
+
+        # A row waits for its own baseline only. The unit rows go first, so they
+        # run while the top-level baseline is still going. Every baseline is
+        # queued ahead of every row, so a waiting row never blocks one.
+        def judge_after_baseline(row, number):
+            if not baselines[row["test"]].result()[row["test"]]:
+                return {"id": row["id"], "verdict": "baseline-fail", "seconds": "0",
+                        "note": "the test fails without the fault"}
+            return judge(row, number, arguments.timeout)
+
+        ordered = sorted(located, key=lambda pair: bool(TOP_COMMAND.match(pair[0]["test"])))
+        for result in pool.map(lambda pair: judge_after_baseline(*pair), ordered):
             results[result["id"]] = result
 
     with open(os.path.join(WORK, "results.tsv"), "w", newline="") as handle:

@@ -6,9 +6,9 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 build=${FTQ_BUILD:-$root/build/unit/ftq}
 seeds=${FTQ_SEEDS:-"1 2 3 4 5 6 7 8 9 10"}
 cycles=${FTQ_CYCLES:-20000}
-here=$root/dv/unit/ftq
 
 mkdir -p "$build"
+build=$(cd "$build" && pwd)
 passed=0
 failed=0
 
@@ -18,17 +18,25 @@ if ! command -v verilator >/dev/null; then
   exit 1
 fi
 
+# Sources go to Verilator by relative path, so that the file names it writes
+# into the C++ are alike in every copy of the tree and ccache can reuse the
+# objects. UNIT_EXTRA adds Verilator arguments.
+unit_extra=()
+[ -n "${UNIT_EXTRA:-}" ] && read -r -a unit_extra <<<"$UNIT_EXTRA"
+cd "$root" || exit 1
+
 if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique \
-    -I"$root/rtl/include" --top-module tb_ftq -Mdir "$build/obj" -o tb_ftq \
+    -Irtl/include --top-module tb_ftq -Mdir "$build/obj" -o tb_ftq \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
-    "$here/ftq_model_pkg.sv" \
-    "$root/rtl/common/hc_ram_1r1w.v" \
-    "$root/rtl/core/hc_ftq_first_free.v" \
-    "$root/rtl/core/hc_ftq_fetch.v" \
-    "$root/rtl/core/hc_ftq.v" \
-    "$here/tb_ftq.sv" >"$build/compile.log" 2>&1; then
+    "dv/unit/ftq/ftq_model_pkg.sv" \
+    "rtl/common/hc_ram_1r1w.v" \
+    "rtl/core/hc_ftq_first_free.v" \
+    "rtl/core/hc_ftq_fetch.v" \
+    "rtl/core/hc_ftq.v" \
+    "dv/unit/ftq/tb_ftq.sv" "${unit_extra[@]}" >"$build/compile.log" 2>&1; then
   cat "$build/compile.log"
+  echo "build failed, see $build/compile.log"
   echo "0 passed, 1 failed"
   exit 1
 fi

@@ -4,8 +4,8 @@ set -u
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 build=${GHR_BUILD:-$root/build/unit/ghr}
-here=$root/dv/unit/ghr
 mkdir -p "$build"
+build=$(cd "$build" && pwd)
 passed=0
 failed=0
 
@@ -15,13 +15,20 @@ if ! command -v verilator >/dev/null; then
   exit 1
 fi
 
+# Sources go to Verilator by relative path, so that the file names it writes
+# into the C++ are alike in every copy of the tree and ccache can reuse the
+# objects. UNIT_EXTRA adds Verilator arguments.
+unit_extra=()
+[ -n "${UNIT_EXTRA:-}" ] && read -r -a unit_extra <<<"$UNIT_EXTRA"
+cd "$root" || exit 1
+
 # Lint and style warnings are off because make lint covers the RTL with -Wall
 if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
-    -I"$root/rtl/include" --top-module tb_ghr -Mdir "$build/obj" -o tb_ghr \
-    "$root/rtl/core/hc_ghr_fold_push.v" "$root/rtl/core/hc_ghr_fold_tree.v" \
-    "$root/rtl/core/hc_ghr.v" "$here/tb_ghr.sv" "$here/ghr_ref.cc" >"$build/build.log" 2>&1; then
+    -Irtl/include --top-module tb_ghr -Mdir "$build/obj" -o tb_ghr \
+    "rtl/core/hc_ghr_fold_push.v" "rtl/core/hc_ghr_fold_tree.v" \
+    "rtl/core/hc_ghr.v" "dv/unit/ghr/tb_ghr.sv" "dv/unit/ghr/ghr_ref.cc" "${unit_extra[@]}" >"$build/build.log" 2>&1; then
   grep -m 20 -E "%Error|error:" "$build/build.log"
   echo "build failed, see $build/build.log"
   echo "0 passed, 1 failed"

@@ -5,6 +5,7 @@ set -u
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 build=${UPD_BUILD:-$root/build/unit/upd}
 mkdir -p "$build"
+build=$(cd "$build" && pwd)
 
 tests=${UPD_TESTS:-"loop reuse alloc slots equal window_loop full conflict sweep tage wait aging age_period age_enable"}
 seeds=${UPD_SEEDS:-"1 2 3 4 5 6 7 8"}
@@ -17,16 +18,23 @@ if ! command -v verilator >/dev/null; then
   exit 1
 fi
 
+# Sources go to Verilator by relative path, so that the file names it writes
+# into the C++ are alike in every copy of the tree and ccache can reuse the
+# objects. UNIT_EXTRA adds Verilator arguments.
+unit_extra=()
+[ -n "${UNIT_EXTRA:-}" ] && read -r -a unit_extra <<<"$UNIT_EXTRA"
+cd "$root" || exit 1
+
 # Lint and style warnings are off because the RTL is linted with -Wall by make
 # lint and the testbench packs fields with implicit integer widths.
 if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
     -CFLAGS "-std=c++17 -I$root/dv/model" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
-    -I"$root/rtl/include" --top-module tb_hc_upd -Mdir "$build/obj" -o tb_hc_upd \
-    "$root/rtl/core/hc_upd_recent.v" "$root/rtl/core/hc_upd_pkt.v" \
-    "$root/rtl/core/hc_upd_tage_slot.v" "$root/rtl/core/hc_upd_tage.v" \
-    "$root/rtl/core/hc_upd_age.v" "$root/rtl/core/hc_upd_wbuf.v" "$root/rtl/core/hc_upd.v" \
-    "$root/dv/unit/upd/tb_hc_upd.sv" "$root/dv/unit/upd/upd_ref.cc" \
-    "$root/dv/model/hc_rules.cc" > "$build/build.log" 2>&1; then
+    -Irtl/include --top-module tb_hc_upd -Mdir "$build/obj" -o tb_hc_upd \
+    "rtl/core/hc_upd_recent.v" "rtl/core/hc_upd_pkt.v" \
+    "rtl/core/hc_upd_tage_slot.v" "rtl/core/hc_upd_tage.v" \
+    "rtl/core/hc_upd_age.v" "rtl/core/hc_upd_wbuf.v" "rtl/core/hc_upd.v" \
+    "dv/unit/upd/tb_hc_upd.sv" "dv/unit/upd/upd_ref.cc" \
+    "dv/model/hc_rules.cc" "${unit_extra[@]}" > "$build/build.log" 2>&1; then
   grep -m 20 -E "%Error|error:" "$build/build.log"
   echo "build failed, see $build/build.log"
   echo "0 passed, 1 failed"

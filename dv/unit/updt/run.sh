@@ -5,6 +5,7 @@ set -u
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 build=${BUILD_DIR:-$root/build/unit/updt}
 mkdir -p "$build"
+build=$(cd "$build" && pwd)
 
 tests=${UPDT_TESTS:-"provider skip usealt allocate exception decay masks two_slots qualify"}
 seeds=${UPDT_SEEDS:-"1 2 3 4 5 6 7 8"}
@@ -18,14 +19,21 @@ if ! command -v verilator >/dev/null; then
   exit 1
 fi
 
+# Sources go to Verilator by relative path, so that the file names it writes
+# into the C++ are alike in every copy of the tree and ccache can reuse the
+# objects. UNIT_EXTRA adds Verilator arguments.
+unit_extra=()
+[ -n "${UNIT_EXTRA:-}" ] && read -r -a unit_extra <<<"$UNIT_EXTRA"
+cd "$root" || exit 1
+
 # The RTL is linted with -Wall by make lint, and the testbench packs fields
 # with implicit integer widths, so lint and style warnings are off here.
 if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-    -CFLAGS "-std=c++17 -I$root/dv/model" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
-    -I"$root/rtl/include" --top-module tb_hc_upd_tage -Mdir "$build/obj" -o tb_hc_upd_tage \
-    "$root/rtl/core/hc_upd_tage_slot.v" "$root/rtl/core/hc_upd_tage.v" \
-    "$root/dv/unit/updt/tb_hc_upd_tage.sv" "$root/dv/unit/updt/updt_ref.cc" \
-    "$root/dv/model/hc_rules.cc" > "$build/build.log" 2>&1; then
+    -CFLAGS "-std=c++17 -I$root/dv/model" -MAKEFLAGS "OPT_FAST=-O0" \
+    -Irtl/include --top-module tb_hc_upd_tage -Mdir "$build/obj" -o tb_hc_upd_tage \
+    "rtl/core/hc_upd_tage_slot.v" "rtl/core/hc_upd_tage.v" \
+    "dv/unit/updt/tb_hc_upd_tage.sv" "dv/unit/updt/updt_ref.cc" \
+    "dv/model/hc_rules.cc" "${unit_extra[@]}" > "$build/build.log" 2>&1; then
   grep -m 20 -E "%Error|error:" "$build/build.log"
   echo "build failed, see $build/build.log"
   echo "0 passed, 1 failed"
