@@ -321,6 +321,13 @@ test command was chosen before the draw:
      - The tests of M038
      - ``TAGE_EN`` toggled, training on four threads
 
+M038 and M048 first named the top-level tests ``write_wait_aging``,
+``age_meet`` and ``tage_en``. Both were later run against the testbench of
+their own unit and fail its checks there. M038 leaves the aging writes
+on row 0 in ``dv/unit/upd``, and M048 drops training writes that the
+model expects in ``dv/unit/updt``. Their rows now name those testbenches,
+which build and run in about a minute.
+
 Two rows cannot change what the block does. M040 starts the window-target
 mux from a 95-bit zero, which is cut to the 94-bit variable. M042 gives an
 invalid second block slot the jump type instead of 0, and hc_ras, the
@@ -669,7 +676,7 @@ Mutants
      - ``end else if (sweep_start) begin``
      - ``end else if (!(sweep_start)) begin``
      - control
-     - ``dv/run_tests.sh 'write_wait_aging|age_meet|tage_en'``
+     - ``dv/unit/upd/run.sh``
      - killed
    * - M039
      - rtl/core/hc_btb.v
@@ -749,7 +756,7 @@ Mutants
      - ``& (entry[HC_TE_TID_LSB+:HC_TID_W] == train_tid_u2);``
      - ``& (entry[HC_TE_TID_LSB+:HC_TID_W] != train_tid_u2);``
      - data
-     - ``dv/run_tests.sh 'write_wait_aging|age_meet|tage_en'``
+     - ``dv/unit/updt/run.sh``
      - killed
 
 .. mutant table end
