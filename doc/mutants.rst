@@ -345,6 +345,16 @@ a top-level command took 110 to 360 s there, most of it the rebuild of
 the testbench, and a proof with its refuting run took a few seconds to
 two minutes on top of the row's test.
 
+The split compile units and the shared top-level baseline came after that
+run. With them, ``make mutants`` alone took 42 min (2,498 s) on two cores
+(``taskset``, ``MUTANT_JOBS=2``) from an empty ccache, on a machine loaded
+by other runs, and gave the same verdicts. ccache served 2,285 of 3,029
+compiles. A top-level row then took 35 to 77 s, except for four rows of
+280 to 322 s (M029, M031, M041 and M045). M029 changes the model's class
+header, so every file is compiled again, and the other three have not been
+looked into. Rebuilding the testbench for M044 alone took
+39 s instead of 242 s, and 101 of its 103 compiles came from the cache.
+
 =============  =====
 Verdict        Rows
 =============  =====
