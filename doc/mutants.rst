@@ -58,22 +58,43 @@ equivalent or waived. It calls::
 
    scripts/mutants.py run --jobs 8 --timeout 900
 
-``--id M007,M012`` runs a few rows. Every test command is first run once on
-an unmutated copy of the working tree (the baseline). If a baseline fails,
-the rows under that test are marked ``baseline-fail`` and the run fails.
+``--id M007,M012`` runs a few rows. Every test command is first run on an
+unmutated copy of the working tree (the baseline), and a row starts once
+the baseline of its own test has passed. If a baseline fails, the rows
+under that test are marked ``baseline-fail`` and the run fails. Each unit
+testbench has a baseline of its own. The top-level commands share one,
+a single run of ``dv/run_tests.sh`` with all their name filters joined,
+so the testbench is built once and a test named by several rows runs
+once. That run goes on past a failure and gets the time limits of all
+those commands added up. A command passes it when its filter selects at
+least one test and every test it selects passes or is a known failure.
+The unit rows are queued first, so they run while the top-level baseline
+is still going.
+
 Each mutant is then copied to ``build/mutants/<id>``, linted with Verilator
 and run with its test from the root of the copy. A row is found by its old
 text, and where that text appears more than once, the copy nearest to the
-recorded line is taken.
+recorded line is taken. The copy builds its testbench once and runs all of
+the row's tests on it. A row's top-level tests stop at the first failure
+that is not a known failure (``STOP_AT_FAIL``), because that failure
+already kills the row.
 
-The unit testbenches in the copies build their generated C++ with
-``-O0``, passed to Verilator's make through ``MAKEFLAGS``. The top-level
-testbench keeps ``-O2``, because ``dv/run_tests.sh`` passes it after
-those flags. Every copy compiles through ccache where it is installed,
-with one cache in ``build/ccache``, so a copy recompiles only the C++ that
-its fault changed. A row's top-level tests stop at the first failure that
-is not a known failure (``STOP_AT_FAIL``), because that failure already
-kills the row.
+The builds are plain ones (``COVERAGE=0``). The unit testbenches build
+their generated C++ with ``-O0``, passed to Verilator's make through
+``MAKEFLAGS``. The top-level testbench keeps ``-O2``, because
+``dv/run_tests.sh`` passes it after those flags. Every copy compiles
+through ccache where it is installed, with one cache in ``build/ccache``.
+By default Verilator packs the model into as many compile units as build
+jobs, so a one-line fault would recompile half of the model. The script
+therefore passes ``--output-groups 0 --output-split 3000
+--output-split-cfuncs 3000`` to the top-level build (``TB_EXTRA``) and to
+the unit builds (``UNIT_EXTRA``). The top-level model then comes out as
+about a hundred files, and a fault usually changes one to three of them,
+which are all that ccache has to compile. A fault that adds or removes a
+signal changes the model's class header, and then every file is compiled
+again (M029 is one). The unit scripts give Verilator their sources by
+relative path, because Verilator writes the file names into the C++ and
+an absolute path would differ in every copy.
 
 ==============  ==============================================================
 Verdict         Meaning
@@ -84,7 +105,7 @@ equivalent      The test passed, the row is marked equivalent and its proof
                 passed (see below).
 waived          The test passed and the row carries a written waiver.
 survived        The test passed with the fault in place, or a proof did not pass.
-no-build        Lint failed, or the test's build reported the mutated line.
+no-build        Lint failed, or the test's build failed.
 timeout         The wall-clock limit (``--timeout``) ran out. This is not a kill.
 baseline-fail   The test fails without the fault, so the mutant is not judged.
 line-gone       The row's old text is no longer in its file.
@@ -300,6 +321,13 @@ test command was chosen before the draw:
      - The tests of M038
      - ``TAGE_EN`` toggled, training on four threads
 
+M038 and M048 first named the top-level tests ``write_wait_aging``,
+``age_meet`` and ``tage_en``. Both were later run against the testbench of
+their own unit and fail its checks there. M038 leaves the aging writes
+on row 0 in ``dv/unit/upd``, and M048 drops training writes that the
+model expects in ``dv/unit/updt``. Their rows now name those testbenches,
+which build and run in about a minute.
+
 Two rows cannot change what the block does. M040 starts the window-target
 mux from a 95-bit zero, which is cut to the 94-bit variable. M042 gives an
 invalid second block slot the jump type instead of 0, and hc_ras, the
@@ -316,6 +344,16 @@ cores, where it took 78 min (4,660 s) with two jobs. A row whose test is
 a top-level command took 110 to 360 s there, most of it the rebuild of
 the testbench, and a proof with its refuting run took a few seconds to
 two minutes on top of the row's test.
+
+The split compile units and the shared top-level baseline came after that
+run. With them, ``make mutants`` alone took 42 min (2,498 s) on two cores
+(``taskset``, ``MUTANT_JOBS=2``) from an empty ccache, on a machine loaded
+by other runs, and gave the same verdicts. ccache served 2,285 of 3,029
+compiles. A top-level row then took 35 to 77 s, except for four rows of
+280 to 322 s (M029, M031, M041 and M045). M029 changes the model's class
+header, so every file is compiled again, and the other three have not been
+looked into. Rebuilding the testbench for M044 alone took
+39 s instead of 242 s, and 101 of its 103 compiles came from the cache.
 
 =============  =====
 Verdict        Rows
@@ -648,7 +686,7 @@ Mutants
      - ``end else if (sweep_start) begin``
      - ``end else if (!(sweep_start)) begin``
      - control
-     - ``dv/run_tests.sh 'write_wait_aging|age_meet|tage_en'``
+     - ``dv/unit/upd/run.sh``
      - killed
    * - M039
      - rtl/core/hc_btb.v
@@ -728,7 +766,7 @@ Mutants
      - ``& (entry[HC_TE_TID_LSB+:HC_TID_W] == train_tid_u2);``
      - ``& (entry[HC_TE_TID_LSB+:HC_TID_W] != train_tid_u2);``
      - data
-     - ``dv/run_tests.sh 'write_wait_aging|age_meet|tage_en'``
+     - ``dv/unit/updt/run.sh``
      - killed
 
 .. mutant table end
