@@ -61,15 +61,16 @@ elab: $(FILELIST)
 # Tests
 # Every script prints its own 'N passed, N failed' line and exits non-zero on
 # any failure. The scripts run side by side, and test collects the totals so
-# that one line closes the run.
+# that one line closes the run. The top-level tests take longest, so they
+# start first.
 JOBS ?= $(shell nproc)
 
-TEST_SCRIPTS = dv/model/run_selftest.sh \
+TEST_SCRIPTS = dv/run_tests.sh \
+               dv/model/run_selftest.sh \
                dv/unit/ghr/run.sh \
                dv/unit/ftq/run.sh \
                dv/unit/upd/run.sh \
-               dv/unit/updt/run.sh \
-               dv/run_tests.sh
+               dv/unit/updt/run.sh
 
 test:
 	$(call require,verilator)
