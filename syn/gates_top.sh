@@ -13,12 +13,15 @@ if [ -z "${FLOW_HOME:-}" ] || [ ! -d "$FLOW_HOME/platforms/asap7" ]; then
   exit 1
 fi
 export TMPDIR=/tmp
-cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
-mkdir -p "$work"
+macros=$(grep -v '^+' "$repo/rtl/hc_bpu_macros.f" | sed "s|^|$repo/|" | paste -sd ' ')
+mkdir -p "$work/logs"
+rm -f "$work"/logs/*.time
 
 # Netlist
 source=${HC_NETLIST:-}
+cells=yes
 if [ "$source" = rtl ]; then
+  cells=no
   source=$work/rtl_copy.v
   (cd "$repo" && verilator -E -P +define+HC_ASAP7 -f rtl/hc_bpu.f) >"$source"
 elif [ -z "$source" ]; then
@@ -31,6 +34,36 @@ fi
 if [ ! -s "$source" ]; then
   echo "gates-top: no netlist at $source" >&2
   exit 1
+fi
+
+# Cell functions
+# Verilator's front end stalls on the platform's cell models at the size of
+# the top level, so we simulate each cell as the function Yosys reads from the
+# flow's WC Liberty files, and keep the RAM macros as instances of their
+# models. The opt passes fold the tied set pin of every flop, so that all
+# flops share one reset net and Verilator gets one asynchronous trigger.
+if [ $cells = yes ]; then
+  command -v yosys >/dev/null || { echo "gates-top: yosys is not on PATH" >&2; exit 1; }
+  libs=$(make -s -C "$FLOW_HOME" DESIGN_CONFIG="$repo/syn/config.mk" WORK_HOME="$repo/build/syn" \
+    print-WC_NLDM_LIB_FILES | sed -n 's/^WC_NLDM_LIB_FILES: *//p')
+  if [ -z "$libs" ]; then
+    echo "gates-top: the flow names no WC Liberty files" >&2
+    exit 1
+  fi
+  script=""
+  for lib in $libs; do
+    script+="read_liberty -ignore_miss_func $lib; "
+  done
+  for model in $macros; do
+    script+="read_verilog -lib $model; "
+  done
+  script+="read_verilog $source; hierarchy -check -top hc_bpu_top; flatten; "
+  script+="opt_expr; opt_merge; opt_dff; opt_clean -purge; stat; write_verilog -noattr $work/cell_functions.v"
+  if ! /usr/bin/time -v -o "$work/logs/yosys.time" yosys -q -l "$work/cell_functions.log" -p "$script" >/dev/null; then
+    echo "gates-top: Yosys could not convert $source, see $work/cell_functions.log" >&2
+    exit 1
+  fi
+  source=$work/cell_functions.v
 fi
 
 # Every module of the netlist gets a suffix, so that it cannot meet an RTL
@@ -47,14 +80,12 @@ echo "gates-top: $source, $(wc -l <<<"$modules") modules renamed"
 
 # Build and run
 # The RTL instance is the default behavioral build. Only the netlist uses
-# the cell and macro models, which the default build never instantiates.
-macros=$(grep -v '^+' "$repo/rtl/hc_bpu_macros.f" | sed "s|^|$repo/|" | paste -sd ' ')
-extra="+define+HC_GATES_TOP -Wno-SPECIFYIGN --output-groups 64 $netlist $macros $(echo "$cells"/*RVT*.v) $cells/empty.v"
+# the macro models, which the default build never instantiates.
+extra="+define+HC_GATES_TOP --output-groups 64 $netlist $macros"
 # Verilator's default -Os is slow on the very large functions that a netlist
 # becomes, so the build compiles at -O1 and the one-time code at -O0. By
 # default Verilator merges its output into one file per build job, and 64
 # smaller pieces keep the memory of each compiler run down.
-rm -f "$work"/logs/*.time
 status=0
 MAKEFLAGS="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" BUILD_DIR=$work JOBS=2 TB_TIME=1 TB_EXTRA="$extra" \
   bash "$repo/dv/run_tests.sh" "$tests" || status=1
