@@ -1309,15 +1309,32 @@ first difference stops the test with a ``FAIL`` line that names the
 cycle, the port and both values.
 
 The script ``syn/gates_top.sh`` takes the netlist that ``make synth``
-writes under ``build/syn``, or the file named by ``HC_NETLIST``, and
-appends ``_netlist`` to the name of every module it declares, so the
-flat netlist becomes ``hc_bpu_top_netlist``. The netlist is simulated
-with the platform's cell models (``*RVT*.v`` and ``empty.v``) and the
-macro models of ``rtl/hc_bpu_macros.f``. The RTL instance is the default
-behavioral build, without ``HC_ASAP7``. The testbench code for the second
-instance sits under the define ``HC_GATES_TOP``, which only this build
-sets. The bound checkers bind to the RTL's module names, so they stay on
-the RTL instance and every one of them runs. None binds to the netlist.
+writes under ``build/syn``, or the file named by ``HC_NETLIST``. Verilator
+does not get through the platform's cell models at the size of the top
+level, so the netlist is simulated as a cell-function copy. Yosys reads
+the flow's WC Liberty files with ``read_liberty -ignore_miss_func``, so
+that every cell becomes its logic function, reads the macro models of
+``rtl/hc_bpu_macros.f`` as black boxes, flattens the netlist into plain
+gates and flops around the macro instances, and writes it out as Verilog
+(``build/gates_top/cell_functions.v``). The script then appends
+``_netlist`` to the module name, so the copy becomes
+``hc_bpu_top_netlist``, and the macro instances run on their models. The
+RTL instance is the default behavioral build, without ``HC_ASAP7``. The
+testbench code for the second instance sits under the define
+``HC_GATES_TOP``, which only this build sets. The bound checkers bind to
+the RTL's module names, so they stay on the RTL instance and every one of
+them runs. None binds to the netlist.
+
+Before writing the copy, ``opt_expr``, ``opt_merge`` and ``opt_dff`` fold
+the set pin of every flop, which the netlist ties high, so that all flops
+share one reset net and Verilator gets one asynchronous trigger. These
+passes keep the logic function. The clock-gate cells (``ICGx*``) have no
+function in the Liberty files and are not read, so a netlist that uses
+them fails the conversion. In Icarus, each of the 192 cells that Yosys
+reads agreed with its platform model, with one input toggled per step,
+and the copy of the reduced ``hc_ras`` netlist of ``make pnr`` (23,826
+cells) agreed with the same netlist on the platform models over 2,000
+cycles of random inputs with reset pulses.
 
 Verilator simulates two states, so every flop and every RAM word of the
 netlist starts from a random value, as in the RTL tests. The start from
