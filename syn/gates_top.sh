@@ -57,7 +57,10 @@ if [ $cells = yes ]; then
   for model in $macros; do
     script+="read_verilog -lib $model; "
   done
-  script+="read_verilog $source; hierarchy -check -top hc_bpu_top; flatten; "
+  # A hierarchical synthesis marks its modules keep_hierarchy, which flatten
+  # would otherwise respect.
+  script+="read_verilog $source; hierarchy -check -top hc_bpu_top; "
+  script+="setattr -mod -unset keep_hierarchy; flatten; "
   script+="opt_expr; opt_merge; opt_dff; opt_clean -purge; stat; write_verilog -noattr $work/cell_functions.v"
   if ! /usr/bin/time -v -o "$work/logs/yosys.time" yosys -q -l "$work/cell_functions.log" -p "$script" >/dev/null; then
     echo "gates-top: Yosys could not convert $source, see $work/cell_functions.log" >&2
