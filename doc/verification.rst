@@ -1351,9 +1351,13 @@ every thread trains its tables long after the initialization sweep.
 ``reset_traffic`` asserts ``rst_n`` in the middle of four-thread traffic
 and reads ``ID`` in the first cycle after the reset ends.
 
-The pair has not yet run on a real netlist. On the netlist of this
-release, Verilator's front end was still running after more than an hour
-on a shared machine when the work had to stop, so there is no result.
+The pair has not yet run on a real netlist. With the platform's cell
+models, Verilator's front end was still running after more than an hour
+on a shared machine when the work had to stop. The cell-function copy of
+a hierarchical netlist of an earlier RTL (275,783 cells and 137 macros)
+was written by Yosys in 2 minutes 41 seconds at 3.3 GB, but its Verilator
+build was stopped in the front end after 3 minutes, when the shared
+machine ran out of memory to spare, so there is no result yet.
 With the renamed RTL copy in its place (``HC_NETLIST=rtl make gates-top``) both tests passed, with two
 build jobs on a loaded machine:
 
