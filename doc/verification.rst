@@ -1355,7 +1355,8 @@ The pair has not yet run on a real netlist. With the platform's cell
 models, Verilator's front end was still running after more than an hour
 on a shared machine when the work had to stop. The cell-function copy of
 a hierarchical netlist of an earlier RTL (275,783 cells and 137 macros)
-was written by Yosys in 2 minutes 41 seconds at 3.3 GB, but its Verilator
+was written by Yosys in 2 minutes 41 seconds at 3.3 GB (that run still
+kept the netlist's 45 modules, which the script now flattens), but its Verilator
 build was stopped in the front end after 3 minutes, when the shared
 machine ran out of memory to spare, so there is no result yet.
 With the renamed RTL copy in its place (``HC_NETLIST=rtl make gates-top``) both tests passed, with two
