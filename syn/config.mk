@@ -24,6 +24,10 @@ export SDC_FILE = $(SYN_DIR)/constraints.sdc
 # which cost the 64-bit event counters about 500 ps of slack.
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+
+# Each large module is mapped by ABC on its own. Over the flattened design
+# ABC took nearly all of a three-hour run.
+export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
 
 # RAM macros

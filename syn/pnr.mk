@@ -7,6 +7,9 @@ include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 export DESIGN_NAME = $(HC_UNIT)
 export SDC_FILE = $(SYN_DIR)/pnr.sdc
 
+# A unit is small enough for ABC to map it whole, as its layouts were made.
+export SYNTH_HIERARCHICAL = 0
+
 # Floorplan
 # hc_arb is small enough to route densely. The other units start at 30% and
 # a lower placement density to leave the router room.

@@ -68,10 +68,12 @@ close $report
 # are in the summary above, but before placement they say little.
 # Every pattern must match, because an empty -from or -to list would quietly
 # widen report_checks to the whole design.
+# A flat netlist names cells u_btb.g_way[0].u_ram..., and a hierarchical
+# one u_btb/g_way[0].u_ram/..., so a dot in a pattern matches either.
 proc matching { command args } {
   set objects {}
   foreach pattern $args {
-    set found [$command -quiet $pattern]
+    set found [$command -quiet [string map {. ?} $pattern]]
     if { [llength $found] == 0 } {
       error "$command $pattern matches nothing"
     }
