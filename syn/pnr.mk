@@ -37,11 +37,12 @@ export MACRO_PLACE_HALO = 4 4
 endif
 
 # Reduced sizes
-# hc_ghr is laid out with a 256-bit history buffer per thread, because at the
-# full 1,024 bits it synthesizes to over 100,000 cells. The five shorter
-# history lengths are kept and the two longer ones shortened to fit.
+# hc_ghr is laid out with a 128-bit history buffer per thread, because at the
+# full 1,024 bits it synthesizes to over 100,000 cells and at 256 bits to
+# about 36,000. The four shorter history lengths are kept and the three
+# longer ones shortened to fit below HIST_BITS - 4.
 ifeq ($(HC_UNIT),hc_ghr)
-export VERILOG_TOP_PARAMS = HIST_BITS 256 LEN_6 190 LEN_7 252
+export VERILOG_TOP_PARAMS = HIST_BITS 128 LEN_5 84 LEN_6 104 LEN_7 124
 endif
 
 # hc_ftq is laid out with 32 entries and 16 per thread, because at 64 entries
