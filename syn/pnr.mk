@@ -28,12 +28,35 @@ endif
 export HOLD_SLACK_MARGIN = 20
 
 # Macro units
-# hc_btb and hc_tage each hold over 60 register-file macros. A 2 um halo left
-# channels too narrow for the clock buffers of the macro clock pins, so these
-# units get a 4 um halo and a larger core.
-ifneq ($(filter $(HC_UNIT),hc_btb hc_tage),)
-export CORE_UTILIZATION = 25
+# A 2 um halo left channels too narrow for the clock buffers of the macro
+# clock pins, so the units with macros get a 4 um halo. Their core is sized
+# from the macros rather than from a utilization: the footprint of the
+# macros with their halos, packed in rows, plus the standard-cell area of
+# synthesis at 50%. hc_ftq takes its standard cells at 40%, because its flop
+# arrays congested global routing at 32 entries. The macro placer found no
+# solution for hc_btb in two rows of eight, so its core holds three rows of
+# six.
+ifneq ($(filter $(HC_UNIT),hc_btb hc_tage hc_ftq),)
+export CORE_UTILIZATION =
 export MACRO_PLACE_HALO = 4 4
+endif
+
+# hc_btb, 16 fakeregfile_128x64 of 16.36 by 41.6 um and 570 um2 of cells
+ifeq ($(HC_UNIT),hc_btb)
+export DIE_AREA = 0 0 106 138
+export CORE_AREA = 1 1 105 137
+endif
+
+# hc_tage, 15 fakeregfile_128x64 and 774 um2 of cells
+ifeq ($(HC_UNIT),hc_tage)
+export DIE_AREA = 0 0 134 97
+export CORE_AREA = 1 1 133 96
+endif
+
+# hc_ftq, 13 fakeregfile_64x64 of 16.36 by 36 um and 3,430 um2 of cells
+ifeq ($(HC_UNIT),hc_ftq)
+export DIE_AREA = 0 0 130 130
+export CORE_AREA = 1 1 129 129
 endif
 
 # Reduced sizes
@@ -45,10 +68,12 @@ ifeq ($(HC_UNIT),hc_ghr)
 export VERILOG_TOP_PARAMS = HIST_BITS 128 LEN_5 84 LEN_6 104 LEN_7 124
 endif
 
-# hc_ftq is laid out with 32 entries and 16 per thread, because at 64 entries
-# it synthesizes to just over 40,000 cells.
+# hc_ftq is laid out with 40 entries and 16 per thread, because at 64 entries
+# it synthesizes to about 41,500 cells. Fewer entries do not help, since
+# below 36 entries the payload RAM, and below 32 the checkpoint RAM, fall
+# under the macro threshold and become flops: 16 entries give 32,400 cells.
 ifeq ($(HC_UNIT),hc_ftq)
-export VERILOG_TOP_PARAMS = ENTRIES 32 IDX_W 5 THREAD_MAX 16 CNT_W 6
+export VERILOG_TOP_PARAMS = ENTRIES 40 IDX_W 6 THREAD_MAX 16 CNT_W 5
 endif
 
 # hc_ras is laid out with eight entries per thread, because at 16 it
@@ -56,4 +81,14 @@ endif
 # their write and read muxes.
 ifeq ($(HC_UNIT),hc_ras)
 export VERILOG_TOP_PARAMS = PTR_W 3
+endif
+
+# hc_btb and hc_tage are laid out at a quarter of their rows, because at full
+# size their 64 and 60 macros need a die whose detailed routing outgrows the
+# memory of the machine. That leaves 16 macros in hc_btb and 15 in hc_tage.
+ifeq ($(HC_UNIT),hc_btb)
+export VERILOG_TOP_PARAMS = SETS 256 SET_W 8
+endif
+ifeq ($(HC_UNIT),hc_tage)
+export VERILOG_TOP_PARAMS = BIM_ROWS 128 BIM_ROW_W 7 TAGE_ROWS 256 TAGE_ROW_W 8
 endif
