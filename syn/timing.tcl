@@ -98,9 +98,12 @@ set tage_write_port [matching get_pins u_tage.g_table*u_macro/wen_in \
   u_tage.g_table*u_macro/wmask_in*]
 
 # Pipeline flops
-# Yosys merges the s1 thread flops of u_btb into u_tage.bim_select_s1[1:0],
-# which load the same grant thread, so the s1 thread is found there.
-set s1_block [matching get_cells u_btb.valid_s1* u_btb.pc_s1* u_tage.bim_select_s1*]
+# In a flat netlist Yosys merges the s1 thread flops of u_btb into
+# u_tage.bim_select_s1[1:0], which load the same grant thread, so u_btb's own
+# tid_s1 flops are taken only where they are kept.
+set s1_block [concat \
+  [matching get_cells u_btb.valid_s1* u_btb.pc_s1* u_tage.bim_select_s1*] \
+  [get_cells -quiet [string map {. ?} u_btb.tid_s1*]]]
 set s1_history [matching get_cells u_ghr.g_thread*fold_* u_ghr.g_thread*path_reg* \
   u_ghr.g_thread*head_reg*]
 set s2_block [matching get_cells u_tage.*_s2*]
