@@ -470,8 +470,8 @@ Mispredict record, taken, no window way, storable
    A new entry is allocated in the lowest way whose view is invalid, or
    else in way ``lfsr[1:0]``. The whole entry is written: valid, thread
    ID, tag, slot 0 as above, slot 1 invalid (mask: all 77 bits). The
-   LFSR advances once for every such allocation, in u2, whether or not
-   the packet is later dropped.
+   LFSR advances once for every such allocation, whether or not the
+   packet is later dropped.
 
 In every other case (replay record, no record, not-taken branch without
 a slot, target not storable for an insert) nothing is written to the
@@ -727,11 +727,13 @@ and the slot's counter that of its physical slot.
    the other counter at 3. With no candidate, ``u`` steps down in every
    table above ``P``.
 
-The use-alternate counter is written at the end of u2, so a block in s2
-in the next cycle sees it. The LFSR of section BTB update advances once
-in u2 for a block that allocates a BTB entry or attempts a tagged
-allocation, and every choice in the block uses the value before the
-advance.
+The use-alternate counter computed in u2 is written at the end of u3
+under ``train_valid_u3`` and is forwarded from the u3 flops until then.
+A block in s2 in the cycle after u2 therefore sees the new value. The
+LFSR of section BTB update steps once for a block that allocates a BTB
+entry or attempts a tagged allocation. The step is taken and forwarded
+in the same way, and every choice in the block uses the value before
+the step.
 
 A packet holds at most one write per tagged table, at row
 ``idx_i[10:1]`` in the half that ``idx_i[0]`` selects. The write is
@@ -849,33 +851,33 @@ state. The history buffers, the return stacks and the FTQ entry flops are
 reset, so they are not on it.
 
 =========================================  ==========================================  ========================================================================
-Source                                     Control state reached                       Verdict
+Source                                     Control state reached                       Why it stays known
 =========================================  ==========================================  ========================================================================
-FTQ snapshot and flush-record RAMs         write buffer count, pointers and pending    Fixed. ``train_valid_u3`` (reset, loaded from ``train_valid_u2``) gates
-                                           bits, recent-row valids, enqueue and drop   the u3 packet, the per-table enqueue valids and every recent-row push.
-FTQ snapshot and flush-record RAMs         use-alternate counters, allocation LFSR     Fixed. The u2 change is kept in u3 flops and written at the end of u3
-                                                                                       under ``train_valid_u3``. It is forwarded until then, so s2 and the
-                                                                                       next u2 still see it in the cycle after u2.
-FTQ snapshot and flush-record RAMs         hc_regs counters, aging branch count        Safe. Every term of ``stat_cond`` and ``stat_misp`` is a product with
-                                                                                       ``train_valid_u2`` that the read data does not bypass, and both
-                                                                                       counters add only under ``stat_valid``.
-FTQ checkpoint RAM                         history head and path, return-stack         Safe. Restored only under ``repair_valid``, which needs the flop
-                                           pointer, top and entries                    ``fl_valid_u1``. A live block's checkpoint was written at allocation,
-                                                                                       and a restart clears the state without reading it.
-FTQ payload RAM                            none                                        Safe. Read only for the fetch-target payload.
-FTQ thread rings                           presented handle, fetched flags             Safe. The ring words between the fetch and tail pointers are written,
-                                                                                       and a fetched flag is set only under ``ft_xfer``, which needs
+FTQ snapshot and flush-record RAMs         write buffer count, pointers and pending    ``train_valid_u3`` (reset, loaded from ``train_valid_u2``) gates the u3
+                                           bits, recent-row valids, enqueue and drop   packet, the per-table enqueue valids and every recent-row push.
+FTQ snapshot and flush-record RAMs         use-alternate counters, allocation LFSR     The u2 change is kept in u3 flops and written at the end of u3 under
+                                                                                       ``train_valid_u3``. It is forwarded until then, so s2 and the next u2
+                                                                                       still see it in the cycle after u2.
+FTQ snapshot and flush-record RAMs         hc_regs counters, aging branch count        Every term of ``stat_cond`` and ``stat_misp`` is a product with
+                                                                                       ``train_valid_u2`` that the read data does not bypass, and both counters
+                                                                                       add only under ``stat_valid``.
+FTQ checkpoint RAM                         history head and path, return-stack         Restored only under ``repair_valid``, which needs the flop
+                                           pointer, top and entries                    ``fl_valid_u1``. A live block's checkpoint is written at allocation, and
+                                                                                       a restart clears the state without reading it.
+FTQ payload RAM                            none                                        Read only for the fetch-target payload.
+FTQ thread rings                           presented handle, fetched flags             The ring words between the fetch and tail pointers are written, and a
+                                                                                       fetched flag is set only under ``ft_xfer``, which needs
                                                                                        ``pres_valid_f1``.
-Retire handle while idle                   FTQ free list                               Fixed. The handle is decoded first and ``rt_ok_u1`` masks the one-hot.
-                                                                                       The shift of the retire bit was unknown for an unknown handle.
-Flush handle while idle                    discard vector, ring pointers and counts    Safe. Every term is masked by ``fl_ok_u1``, which needs ``fl_valid_u1``.
-BTB, bimodal and tagged tables             s1 to s3 valids, override, redirects        Safe. The sweep writes every row before the first grant, and older read
-                                                                                       data is masked by ``valid_s1`` to ``valid_s3``.
-Write buffer packet arrays                 grants, blocked count                       Safe. A packet is read only under its pending bits, which are reset.
-Recent-row keys and data                   none (u2 packet data only)                  Safe. Lookups are masked by the reset row valids.
-s2 and s3 fold copies of hc_ghr            thread folds                                Safe. Loaded only for a live override (``ovr_valid_s3``).
+Retire handle while idle                   FTQ free list                               The handle is decoded first and ``rt_ok_u1`` masks the one-hot. A shift
+                                                                                       of the retire bit by an unknown handle would give an unknown vector.
+Flush handle while idle                    discard vector, ring pointers and counts    Every term is masked by ``fl_ok_u1``, which needs ``fl_valid_u1``.
+BTB, bimodal and tagged tables             s1 to s3 valids, override, redirects        The sweep writes every row before the first grant, and older read data
+                                                                                       is masked by ``valid_s1`` to ``valid_s3``.
+Write buffer packet arrays                 grants, blocked count                       A packet is read only under its pending bits, which are reset.
+Recent-row keys and data                   none (u2 packet data only)                  Lookups are masked by the reset row valids.
+s2 and s3 fold copies of hc_ghr            thread folds                                Loaded only for a live override (``ovr_valid_s3``).
 =========================================  ==========================================  ========================================================================
 
-The u3 table valids and ``usealt_wr_u3`` are reset but load whatever the
-u2 logic computes, so they can hold unknown values while no block
-retires. They are read only under ``train_valid_u3``.
+The u3 table valids, ``usealt_wr_u3`` and ``lfsr_step_u3`` are reset
+but load whatever the u2 logic computes, so they can hold unknown values
+while no block retires. They are read only under ``train_valid_u3``.
