@@ -33,30 +33,35 @@ export HOLD_SLACK_MARGIN = 20
 # Macro units
 # A 2 um halo left channels too narrow for the clock buffers of the macro
 # clock pins, so the units with macros get a 4 um halo. Their core is sized
-# from the macros rather than from a utilization: the footprint of the
-# macros with their halos, packed in rows, plus the standard-cell area of
-# synthesis at 50%. hc_ftq takes its standard cells at 40%, because its flop
-# arrays congested global routing at 32 entries. The macro placer found no
+# from the bare macros, halos not counted, rather than from a utilization.
+# In hc_btb and hc_tage the core is a few microns wider than one row of
+# macros and as tall as the macro rows plus the standard-cell area of
+# synthesis at 50%, spread over that width. The macro placer found no
 # solution for hc_btb in two rows of eight, so its core holds three rows of
-# six.
+# six. hc_ftq gets a square core with the area of its macros plus its
+# standard cells at 40%, because its flop arrays congested global routing at
+# 32 entries.
 ifneq ($(filter $(HC_UNIT),hc_btb hc_tage hc_ftq),)
 export CORE_UTILIZATION =
 export MACRO_PLACE_HALO = 4 4
 endif
 
 # hc_btb, 16 fakeregfile_128x64 of 16.36 by 41.6 um and 570 um2 of cells
+# Three rows of six take 98 by 125 um.
 ifeq ($(HC_UNIT),hc_btb)
 export DIE_AREA = 0 0 106 138
 export CORE_AREA = 1 1 105 137
 endif
 
 # hc_tage, 15 fakeregfile_128x64 and 774 um2 of cells
+# Two rows of eight take 131 by 83 um.
 ifeq ($(HC_UNIT),hc_tage)
 export DIE_AREA = 0 0 134 97
 export CORE_AREA = 1 1 133 96
 endif
 
 # hc_ftq, 13 fakeregfile_64x64 of 16.36 by 36 um and 3,430 um2 of cells
+# The macros cover 7,660 um2.
 ifeq ($(HC_UNIT),hc_ftq)
 export DIE_AREA = 0 0 130 130
 export CORE_AREA = 1 1 129 129
@@ -66,7 +71,7 @@ endif
 # hc_ghr is laid out with a 128-bit history buffer per thread, because at the
 # full 1,024 bits it synthesizes to over 100,000 cells and at 256 bits to
 # about 36,000. The four shorter history lengths are kept and the three
-# longer ones shortened to fit below HIST_BITS - 4.
+# longer ones shortened to fit within HIST_BITS - 4.
 ifeq ($(HC_UNIT),hc_ghr)
 export VERILOG_TOP_PARAMS = HIST_BITS 128 LEN_5 84 LEN_6 104 LEN_7 124
 endif
@@ -74,7 +79,8 @@ endif
 # hc_ftq is laid out with 40 entries and 16 per thread, because at 64 entries
 # it synthesizes to about 41,500 cells. Fewer entries do not help, since
 # below 36 entries the payload RAM, and below 32 the checkpoint RAM, fall
-# under the macro threshold and become flops: 16 entries give 32,400 cells.
+# under the macro threshold and become flops. At 16 entries it synthesizes
+# to 32,400 cells.
 ifeq ($(HC_UNIT),hc_ftq)
 export VERILOG_TOP_PARAMS = ENTRIES 40 IDX_W 6 THREAD_MAX 16 CNT_W 5
 endif
