@@ -758,8 +758,8 @@ them.
    * - ``hc_chk_push``
      - ``hc_upd``
      - No packet, enqueue, drop, per-table enqueue valid or recent-row push
-       without ``train_valid_u3``, and no packet without a retired block in
-       the cycle before. The write buffer count rises only after an enqueue,
+       without ``train_valid_u3``. The write buffer count rises only after an
+       enqueue,
        and the use-alternate counters, the allocation LFSR and the aging
        branch count move only after a cycle with ``train_valid_u2``, so
        garbage on the idle training inputs cannot move them

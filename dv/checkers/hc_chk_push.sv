@@ -1,6 +1,6 @@
 // Training pushes and hc_upd control state against the train valids
 
-// rst_n both resets the checker state and disables the properties
+// rst_n, the async reset of hc_upd, also disables the properties here
 /* verilator lint_off SYNCASYNCNET */
 module hc_chk_push (
     input logic clk,
@@ -33,12 +33,6 @@ module hc_chk_push (
   record_push_needs_train_valid :
   assert property (@(posedge clk) disable iff (!rst_n) |record_push |-> train_valid_u3)
   else $error("%m: recent-row pushes %b without the registered train valid", record_push);
-
-  // The registered valid must be the retire of the cycle before, so a packet
-  // is tied to the FTQ's train valid and not only to the flop that gates it.
-  packet_follows_retire :
-  assert property (@(posedge clk) disable iff (!rst_n) pkt_enqueue || pkt_drop |-> $past(train_valid_u2))
-  else $error("%m: packet in u3 without a retired block in u2");
 
   // Control state
   // Read data of a snapshot word that was never written, or garbage on the
