@@ -13,8 +13,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/core/hc_regs.v" -match "*apb_pprot*"
 // Macro column padding
 // The last 64-bit macro column is only partly used when the width is not a multiple of 64.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/hc_ram_1r1w.v" -match "*rd_data_pad*"
-
-// Bimodal rows at layout sizes
-// With fewer bimodal rows than the full size, the row hash drops the top bits
-// of both of its PC halves.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/core/hc_tage.v" -match "*grant_pc_s0*"
