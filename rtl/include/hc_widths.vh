@@ -1,6 +1,4 @@
-// Hogchoker-BPU sizes and record widths that size module ports
-// Included ahead of each module header and by hc_params.vh, which gives the
-// same values to its localparams and holds the field layouts.
+// Sizes that set module port widths
 `ifndef HC_WIDTHS_VH
 `define HC_WIDTHS_VH
 
