@@ -360,8 +360,10 @@ While the valid of resolve, flush or retire is low, the testbench drives
 every other input of that port with a new random value in each cycle, and
 does the same with ``apb_pwrite``, ``apb_paddr``, ``apb_pwdata``,
 ``apb_pstrb`` and ``apb_pprot`` while ``apb_psel`` is low. These values come
-from a generator of their own, so a seed's traffic is unchanged, and
-``+idle_zero`` drives zeros instead to tell whether a failure comes from them.
+from a generator of their own, so a seed's traffic is unchanged.
+``+idle_zero`` turns these random payloads off to tell whether a failure
+comes from them. The APB signals then keep the address and data of the last
+transfer.
 The cover point ``need_idle_payloads`` counts the idle port cycles with a new
 value, and a test without any fails.
 

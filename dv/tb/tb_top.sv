@@ -1714,7 +1714,7 @@ module tb_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "traces";
     seed = plusarg_int("seed", 1);
     verbose = $test$plusargs("verbose");
-    // +idle_zero drives zeros on idle payloads, to tell a fault they reach from another
+    // +idle_zero turns the random idle payloads off, to tell whether a fault comes from them
     idle_zero = $test$plusargs("idle_zero");
     max_cycles = plusarg_int("max_cycles", 400000);
     stall_limit = plusarg_int("stall_limit", 20000);
