@@ -336,10 +336,11 @@ pattern, for example ``dv/run_tests.sh four_thread``.
 
 A run of the whole list, as in ``make test``, builds with coverage into
 ``build/coverage`` and leaves the data that ``make coverage`` merges. A
-filtered run, as in the mutant rows and ``make gates-top``, builds without
-coverage into ``build/tb``, because instrumentation roughly doubles the
-simulation time. ``COVERAGE=0`` or ``COVERAGE=1`` overrides that choice and
-``BUILD_DIR`` the folder. Logs are written to ``logs`` in the build folder.
+filtered run, as in the mutant rows, builds without coverage into
+``build/tb``, because instrumentation roughly doubles the simulation time.
+``COVERAGE=0`` or ``COVERAGE=1`` overrides that choice and ``BUILD_DIR`` the
+folder. ``make gates-top`` runs filtered and sets ``BUILD_DIR`` to
+``build/gates_top``. Logs are written to ``logs`` in the build folder.
 
 The fetch model drives ``ft_ready`` at random and keeps one hold register
 per thread that toggles at random. The backend model walks the committed
@@ -1187,10 +1188,10 @@ models of ``rtl/hc_bpu_macros.f``, built with ``SYNTHESIS`` defined. No
 flop or RAM word is initialized, so the netlist starts entirely unknown,
 and the test shows whether reset and the initialization sweep bring every
 control path to a known state before traffic needs it. The model is not
-run (the flattened netlist keeps few of the observation points), so the
-checks are those that can be made at the ports. ``HC_NETLIST`` points
-the script at a netlist that was synthesized elsewhere and skips the
-flow.
+run, because it follows internal RTL signals (``mon_*``) that synthesis
+does not keep as they are, so the checks are those that can be made at the
+ports. ``HC_NETLIST`` points the script at a netlist that was synthesized
+elsewhere and skips the flow.
 
 The testbench (``dv/gates/tb_gates.v``) holds ``rst_n`` low for ten
 cycles with every input known, reads ``ID`` and polls ``STATUS`` until the
@@ -1380,11 +1381,12 @@ the set pin of every flop, which the netlist ties high, so that all flops
 share one reset net and Verilator gets one asynchronous trigger. These
 passes keep the logic function. The clock-gate cells (``ICGx*``) have no
 function in the Liberty files and are not read, so a netlist that uses
-them fails the conversion. In Icarus, each of the 192 cells that Yosys
-reads agreed with its platform model, with one input toggled per step,
-and the copy of the reduced ``hc_ras`` netlist of ``make pnr`` (23,826
-cells) agreed with the same netlist on the platform models over 2,000
-cycles of random inputs with reset pulses.
+them fails the conversion. Two one-off checks in Icarus, which no script
+or make target repeats, support the conversion. Each of the 192 cells that
+Yosys reads agreed with its platform model, with one input toggled per
+step, and the copy of the reduced ``hc_ras`` netlist of ``make pnr``
+(23,826 cells) agreed with the same netlist on the platform models over
+2,000 cycles of random inputs with reset pulses.
 
 Verilator simulates two states, so every flop and every RAM word of the
 netlist starts from a random value, as in the RTL tests. The start from
