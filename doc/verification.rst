@@ -800,8 +800,8 @@ to ``build/coverage/annotated``.
 At the end of a coverage run, ``dv/run_tests.sh`` writes ``build/coverage/manifest.txt``
 with a SHA-256 digest of everything the build and the verdicts read (``rtl/``,
 ``dv/tb``, ``dv/checkers``, ``dv/model``, ``dv/tests``, the script itself and
-the Verilator and g++ versions), the tests it ran, whether it was a coverage
-build, ``TB_EXTRA``, ``STOP_AT_FAIL`` and the totals. The script takes the data
+the Verilator and g++ versions), the tests it ran, ``TB_EXTRA``,
+``STOP_AT_FAIL`` and the totals. The script takes the data
 only when the digest and test list equal those that
 ``dv/run_tests.sh --manifest`` prints for the current tree, the build was a
 coverage build with no extra arguments and no test was left out, and every

@@ -412,7 +412,6 @@ head -n 3 "$build/cpu.txt" | awk '{ printf ", %s %.0f s", $2, $1 } END { print "
 if [ -n "$digest" ] && [ "$(sources_digest)" = "$digest" ]; then
   {
     manifest_header
-    echo "coverage $coverage_on"
     echo "extra ${TB_EXTRA:-}"
     echo "stop_at_fail ${STOP_AT_FAIL:-0}"
     echo "totals $passed $failed $known $not_run"

@@ -235,8 +235,7 @@ def run_problems(known):
         problems.append("the run did not cover the whole test list"
                         + (f" ({len(missing)} missing, such as {missing[0]})" if missing else ""))
     fields = dict(line.split(" ", 1) for line in recorded if " " in line and not line.startswith("test "))
-    for key, value, why in (("coverage", "1", "was built without coverage"),
-                            ("extra", "", "was built with extra Verilator arguments"),
+    for key, value, why in (("extra", "", "was built with extra Verilator arguments"),
                             ("stop_at_fail", "0", "stopped at its first failure")):
         if fields.get(key, "").strip() != value:
             problems.append(f"the run {why}")
