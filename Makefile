@@ -62,7 +62,7 @@ elab: $(FILELIST)
 # Every script prints its own 'N passed, N failed' line and exits non-zero on
 # any failure. The scripts run side by side, and test collects the totals so
 # that one line closes the run. The top-level tests take longest, so they
-# start first.
+# start right after the short trace check, ahead of the other scripts.
 JOBS ?= $(shell nproc)
 
 TEST_SCRIPTS = dv/run_tests.sh \

@@ -1,14 +1,6 @@
 #!/usr/bin/env bash
-# Top-level tests: builds the testbench once with Verilator and runs every test on fixed seeds.
-# Usage: dv/run_tests.sh [name filter, a grep pattern]; JOBS sets the number of tests that run
-# at once.
-# The whole list builds with coverage into build/coverage and leaves one data file per test in
-# the log folder, for make coverage. A filtered run builds without coverage into build/tb.
-# COVERAGE=0 or 1 and BUILD_DIR override both choices.
-# TB_EXTRA adds Verilator arguments to the build, and TB_TIME=1 leaves /usr/bin/time -v figures
-# of the build and of every test beside their logs.
-# dv/run_tests.sh --manifest prints the source digest and test list that a run of the whole
-# list on the current tree records.
+# Top-level tests on fixed seeds
+# Usage: dv/run_tests.sh [test name pattern, as for grep -E]
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -309,6 +301,7 @@ if [ "$coverage_on" = 1 ]; then
 fi
 tb_extra=()
 [ -n "${TB_EXTRA:-}" ] && read -r -a tb_extra <<<"$TB_EXTRA"
+# TB_TIME=1 keeps /usr/bin/time -v figures beside the logs
 timed() {
   local name=$1
   shift
