@@ -139,14 +139,18 @@ module tb_ftq;
 
   always #5 clk = ~clk;
 
-  // Seeded generator
+  // Seeded generators
+  function automatic longint unsigned xorshift(ref longint unsigned state);
+    state ^= state << 13;
+    state ^= state >> 7;
+    state ^= state << 17;
+    return state;
+  endfunction
+
   longint unsigned rng_state;
 
   function automatic longint unsigned next64();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return rng_state;
+    return xorshift(rng_state);
   endfunction
 
   function automatic int below(int limit);
@@ -162,10 +166,7 @@ module tb_ftq;
   longint idle_fresh;
 
   function automatic longint unsigned idle_next();
-    idle_state ^= idle_state << 13;
-    idle_state ^= idle_state >> 7;
-    idle_state ^= idle_state << 17;
-    return idle_state;
+    return xorshift(idle_state);
   endfunction
 
   function automatic void idle_payloads();

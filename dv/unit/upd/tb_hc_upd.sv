@@ -219,14 +219,20 @@ module tb_hc_upd;
       .pkt_drop           (pkt_drop)
   );
 
-  // Seeded generator for the directed tests
+  // Seeded generators
+  function automatic longint unsigned xorshift(ref longint unsigned state);
+    state = state ^ (state << 13);
+    state = state ^ (state >> 7);
+    state = state ^ (state << 17);
+    return state;
+  endfunction
+
+  // Directed tests
   longint unsigned rng_state;
 
   function automatic int unsigned rnd();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 7);
-    rng_state = rng_state ^ (rng_state << 17);
-    return rng_state[40:9];
+    longint unsigned value = xorshift(rng_state);
+    return value[40:9];
   endfunction
 
   // Idle training inputs draw from a generator of their own, so the traffic of a seed stays the same
@@ -234,10 +240,7 @@ module tb_hc_upd;
   longint idle_fresh = 0;
 
   function automatic longint unsigned idle_next();
-    idle_state = idle_state ^ (idle_state << 13);
-    idle_state = idle_state ^ (idle_state >> 7);
-    idle_state = idle_state ^ (idle_state << 17);
-    return idle_state;
+    return xorshift(idle_state);
   endfunction
 
   // Errors
