@@ -33,35 +33,44 @@ export HOLD_SLACK_MARGIN = 20
 # Macro units
 # A 2 um halo left channels too narrow for the clock buffers of the macro
 # clock pins, so the units with macros get a 4 um halo. Their core is sized
-# from the bare macros, halos not counted, rather than from a utilization.
-# In hc_btb and hc_tage the core is a few microns wider than one row of
-# macros and as tall as the macro rows plus the standard-cell area of
-# synthesis at 50%, spread over that width. The macro placer found no
-# solution for hc_btb in two rows of eight, so its core holds three rows of
-# six. hc_ftq gets a square core with the area of its macros plus its
-# standard cells at 40%, because its flop arrays congested global routing at
-# 32 entries.
+# from the macros rather than from a utilization. In hc_btb and hc_tage the
+# core is one row of macros with their halos wide, and as tall as the macro
+# rows plus the standard-cell area of synthesis at 50%, spread over that
+# width. The macro placer found no solution for hc_btb in two rows of eight,
+# so its core holds three rows of six. hc_ftq gets a square core with the
+# area of its macros and halos plus its standard cells at 40%, because its
+# flop arrays congested global routing at 32 entries.
+#
 ifneq ($(filter $(HC_UNIT),hc_btb hc_tage hc_ftq),)
 export CORE_UTILIZATION =
 export MACRO_PLACE_HALO = 4 4
 endif
 
-# hc_btb, 16 fakeregfile_128x64 of 16.36 by 41.6 um and 570 um2 of cells
-# Three rows of six take 98 by 125 um.
+# In hc_tage and hc_ftq the rows stop at the placement halo. With the
+# platform's 2 um row halo, hc_tage kept a 2 um piece of row between the last
+# macro of a row and the core edge, which no M5 ground strap crossed, so the
+# power grid check of the final report failed on the fillers and tap cells
+# there. hc_btb passes that check with the platform's row halo.
+ifneq ($(filter $(HC_UNIT),hc_tage hc_ftq),)
+export MACRO_ROWS_HALO_X = 4
+endif
+
+# hc_btb, 16 fakeregfile_128x64 (8.36 by 33.6 um, 16.36 by 41.6 um with
+# halos) and 570 um2 of cells. Three rows of six take 98 by 125 um.
 ifeq ($(HC_UNIT),hc_btb)
 export DIE_AREA = 0 0 106 138
 export CORE_AREA = 1 1 105 137
 endif
 
-# hc_tage, 15 fakeregfile_128x64 and 774 um2 of cells
-# Two rows of eight take 131 by 83 um.
+# hc_tage, 15 fakeregfile_128x64 and 774 um2 of cells. Two rows of eight
+# take 131 by 83 um.
 ifeq ($(HC_UNIT),hc_tage)
 export DIE_AREA = 0 0 134 97
 export CORE_AREA = 1 1 133 96
 endif
 
-# hc_ftq, 13 fakeregfile_64x64 of 16.36 by 36 um and 3,430 um2 of cells
-# The macros cover 7,660 um2.
+# hc_ftq, 13 fakeregfile_64x64 (8.36 by 28 um, 16.36 by 36 um with halos)
+# and 3,430 um2 of cells. The macros with their halos cover 7,660 um2.
 ifeq ($(HC_UNIT),hc_ftq)
 export DIE_AREA = 0 0 130 130
 export CORE_AREA = 1 1 129 129
