@@ -94,11 +94,13 @@ ifeq ($(HC_UNIT),hc_ftq)
 export VERILOG_TOP_PARAMS = ENTRIES 40 IDX_W 6 THREAD_MAX 16 CNT_W 5
 endif
 
-# hc_ras is laid out with eight entries per thread, because at 16 it
-# synthesizes to about 46,000 cells, nearly all of them the stack flops and
-# their write and read muxes.
+# hc_ras is laid out with four entries per thread. At 16 it synthesizes to
+# about 46,000 cells, nearly all of them the stack flops and their write and
+# read muxes, and at eight to 23,826 cells, whose detailed routing still had
+# 4,039 violations after two passes and had not ended after two and a half
+# hours.
 ifeq ($(HC_UNIT),hc_ras)
-export VERILOG_TOP_PARAMS = PTR_W 3
+export VERILOG_TOP_PARAMS = PTR_W 2
 endif
 
 # hc_btb and hc_tage are laid out at a quarter of their rows, because at full
