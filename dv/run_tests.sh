@@ -291,7 +291,8 @@ if [ -f dv/checkers/hc_checkers.f ]; then
   checkers=(-f dv/checkers/hc_checkers.f)
 fi
 coverage=()
-compile=(-CFLAGS "-O2 -I$root/dv/model")
+# TB_OPT sets the optimization of the generated code, for builds that must compile fast
+compile=(-CFLAGS "${TB_OPT:--O2} -I$root/dv/model")
 if [ "$coverage_on" = 1 ]; then
   coverage=(--coverage-line --coverage-toggle --coverage-user dv/tb/coverage.vlt)
   rm -f "$logs"/*.dat

@@ -85,12 +85,12 @@ echo "gates-top: $source, $(wc -l <<<"$modules") modules renamed"
 # The RTL instance is the default behavioral build. Only the netlist uses
 # the macro models, which the default build never instantiates.
 extra="+define+HC_GATES_TOP --output-groups 64 $netlist $macros"
-# Verilator's default -Os is slow on the very large functions that a netlist
-# becomes, so the build compiles at -O1 and the one-time code at -O0. By
-# default Verilator merges its output into one file per build job, and 64
-# smaller pieces keep the memory of each compiler run down.
+# gcc at -O2 spent over a quarter of an hour on single files of the netlist's
+# huge functions, so the build compiles at -O0. By default Verilator merges
+# its output into one file per build job, and 64 smaller pieces keep the
+# memory of each compiler run down.
 status=0
-MAKEFLAGS="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" BUILD_DIR=$work JOBS=2 TB_TIME=1 TB_EXTRA="$extra" \
+BUILD_DIR=$work JOBS=${JOBS:-2} TB_OPT=-O0 TB_TIME=1 TB_EXTRA="$extra" \
   bash "$repo/dv/run_tests.sh" "$tests" || status=1
 
 # Figures
