@@ -338,22 +338,27 @@ carry an equivalence reason and are proved by the ``hc_btb`` and
 Results
 -------
 
-The verdicts below come from the last run of the whole table
-(``make mutants`` inside ``.ci/run``), on a clean clone restricted to two
-cores, where it took 78 min (4,660 s) with two jobs. A row whose test is
-a top-level command took 110 to 360 s there, most of it the rebuild of
-the testbench, and a proof with its refuting run took a few seconds to
-two minutes on top of the row's test.
+The verdicts below come from the last two runs of the whole table
+(``make mutants`` inside ``.ci/run``) on clean clones, both from an empty
+ccache. On two cores (``taskset -c 0,1``) it took 36 min (2,151 s) with two
+jobs, while the other six cores of the machine ran a synthesis and two
+layouts, and on all eight cores it took 7 min 27 s (447 s). Both gave the
+verdicts below.
 
-The split compile units and the shared top-level baseline came after that
-run. With them, ``make mutants`` alone took 42 min (2,498 s) on two cores
-(``taskset``, ``MUTANT_JOBS=2``) from an empty ccache, on a machine loaded
-by other runs, and gave the same verdicts. ccache served 2,285 of 3,029
-compiles. A top-level row then took 35 to 77 s, except for four rows of
-280 to 322 s (M029, M031, M041 and M045). M029 changes the model's class
-header, so every file is compiled again, and the other three have not been
-looked into. Rebuilding the testbench for M044 alone took
+Each mutant copy is built with its Verilated code split into small files
+(``--output-split``, ``--output-split-cfuncs``), so ccache recompiles only
+what the fault changed, and a row builds its testbench once for all its
+tests. Before that, on two cores, ``make mutants`` took 78 min (4,660 s),
+and a row whose test is a top-level command took 110 to 360 s, most of
+it the rebuild of the testbench. In a run of ``make mutants`` alone with
+the split files (42 min on two cores of a loaded machine), ccache served
+2,285 of 3,029 compiles. A top-level row then took 35 to 77 s, except for
+four rows of 280 to 322 s (M029, M031, M041 and M045). M029 changes the
+model's class header, so every file is compiled again, and the other three
+have not been looked into. Rebuilding the testbench for M044 alone took
 39 s instead of 242 s, and 101 of its 103 compiles came from the cache.
+A proof with its refuting run takes a few seconds to two minutes on top
+of the row's test.
 
 =============  =====
 Verdict        Rows

@@ -973,9 +973,8 @@ mispredicts as not taken and training rewrites only its type and RVC bits.
 Results
 ~~~~~~~
 
-Measured by ``make coverage`` inside ``.ci/run`` on the tree of this
-release, over the 99 top-level tests that pass (the two known failures
-leave no data file).
+Measured by ``make coverage`` inside ``.ci/run`` on this tree, over the
+99 top-level tests that pass (the two known failures leave no data file).
 
 .. list-table::
    :header-rows: 1
@@ -985,16 +984,16 @@ leave no data file).
      - Total
      - Share
    * - Lines
-     - 822
-     - 822
+     - 836
+     - 836
      - 100%
    * - Branches
-     - 427
-     - 428
+     - 431
+     - 432
      - 99.8%
 
 The branch not taken is the ``then`` arm at ``hc_upd_tage_slot.v`` line
-78. The toggle figures of the gated modules, after the exclusions:
+81. The toggle figures of the gated modules, after the exclusions:
 
 ================  ==========  ======
 Module            Toggles     Share
@@ -1320,17 +1319,15 @@ has ended by cycle 1,037.
 No packet was dropped and 126 blocks were overridden by the tagged
 tables, which learn the conditional's period of four.
 
-On the netlist of this release (``make synth``) the test fails. Reset
-and the sweep are clean, and threads 0 and 1 deliver one block each, but
-``ft_valid`` is unknown from cycle 1,049 on. The simulation took 630 s.
-A trace back through the netlist found the cause in the synthesized
-tagged write valid of ``hc_upd_tage``. The RTL qualifies it with
-``train_valid_u2``, but in the gates a 0 on that valid does not mask the
-unknown read data of the never-written snapshot RAM, so the write
-buffer's count and pointers go unknown during the sweep, and from there
-the grant stall, the grant and ``ft_valid``. The function is unchanged,
-so this is pessimism of four-state simulation that silicon cannot show.
-The README lists it with the proposed fix.
+The netlist of ``make synth`` (276,021 cells, each module mapped on its
+own) passes in the same 2,597 cycles with the same figures, every control
+output known in every cycle. The simulation took 773 s. An earlier netlist
+failed after the sweep with ``ft_valid`` unknown from cycle 1,049,
+because its synthesized tagged write valid did not let a 0 on
+``train_valid_u2`` mask the unknown read data of the never-written
+snapshot RAM, so the write buffer's count and pointers went unknown. The
+registered training valid of u3 (``train_valid_u3``, specification,
+section Unknown values after reset) closed that path.
 
 Netlist beside the RTL
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1403,14 +1400,28 @@ every thread trains its tables long after the initialization sweep.
 ``reset_traffic`` asserts ``rst_n`` in the middle of four-thread traffic
 and reads ``ID`` in the first cycle after the reset ends.
 
-The pair has not yet run on a real netlist. With the platform's cell
-models, Verilator's front end was still running after more than an hour
-on a shared machine when the work had to stop. The cell-function copy of
-a hierarchical netlist of an earlier RTL (275,783 cells and 137 macros)
-was written by Yosys in 2 minutes 41 seconds at 3.3 GB (that run still
-kept the netlist's 45 modules, which the script now flattens), but its Verilator
-build was stopped in the front end after 3 minutes, when the shared
-machine ran out of memory to spare, so there is no result yet.
+On the netlist of ``make synth`` (276,021 cells and 137 macros in 46
+modules) both tests pass, with every output of the netlist equal to the
+RTL's in every cycle. Yosys wrote the flattened cell-function copy, 595,594
+gates and flops (301,967 AND, 205,278 OR, 63,879 NOT and 24,330 flops)
+around the 137 macro instances. The run used two cores of a machine that
+was running three layouts beside it:
+
+=================  ========  =======  ======  ===========  ===========
+Step or test       Seed      Cycles   Result  Run time     Peak memory
+=================  ========  =======  ======  ===========  ===========
+Yosys copy                                    4 min 3 s    6.0 GB
+Build                                         9 min 21 s   3.3 GB
+``four_thread_c``  4         24,531   pass    1 min 46 s
+``reset_traffic``  11        16,740   pass    1 min 12 s
+=================  ========  =======  ======  ===========  ===========
+
+The whole of ``make gates-top`` took 15 minutes 24 seconds. With the
+platform's cell models instead, Verilator's front end was still running
+after more than an hour, and gcc at ``-O2`` spent over a quarter of an
+hour on single files of the copy, which is why the build compiles at
+``-O0``.
+
 With the renamed RTL copy in its place (``HC_NETLIST=rtl make gates-top``) both tests passed, with two
 build jobs on a loaded machine:
 
@@ -1421,9 +1432,13 @@ Test               Seed      Cycles   Result  Run time   Peak memory
 ``reset_traffic``  11        16,740   pass    10 s       9 MB
 =================  ========  =======  ======  =========  ===========
 
-The build took 19 minutes 30 seconds and at most 0.85 GB. To see the
+The build, then compiled at ``-O2``, took 19 minutes 30 seconds and at
+most 0.85 GB. To see the
 comparison fail, we put in a copy of the RTL that inverts bit 1 of
 ``ft_next_pc`` on every block whose next PC has bits 6:1 equal to
 ``0x2a``. ``four_thread_c`` stopped at cycle 1,181 with ``netlist
 differs from the RTL on ft_next_pc: RTL 10054, netlist 10056``.
-``reset_traffic`` passed on that copy.
+``reset_traffic`` passed on that copy. The same edit, made by hand to the
+cell-function copy of the netlist of ``make synth`` at the output of the
+payload RAM macro, stopped ``four_thread_c`` at the same cycle with the
+same values. No script repeats either check.

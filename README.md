@@ -22,14 +22,14 @@ and the target is ASAP7 at 333 MHz.
                                                  +----------+
 ```
 
-This is release 1.0. Every feature below runs at the top level and agrees
-bit for bit with the reference model, and targets 1, 3 and 4 are met.
-Target 2 is met over the whole trace suite but missed on two traces
-(Known issue 1). The full-size design synthesizes with positive slack on
-every path, but its netlist fails the gate-level test from unknown state
-(Known issue 14), and the netlist has not yet run a top-level test
-(Known issue 15). Two of the eight units have been laid out to
-sign-off, and `make pnr` fails on the others (Known issue 6).
+Every feature below runs at the top level and agrees bit for bit with the
+reference model, and targets 1, 3 and 4 are met. Target 2 is met over the
+whole trace suite but missed on two traces (Known issue 1). Of the
+sign-off runs, `make synth` gives positive slack on every path of the
+full-size design, `make gates` passes on its netlist from unknown state,
+and `make gates-top` passes with every output of the netlist equal to the
+RTL's in every cycle. Five of the eight units pass layout at the sizes of
+`syn/pnr.mk`, and `make pnr` fails on the other three (Known issue 6).
 
 ## Features
 
@@ -80,19 +80,32 @@ unit testbenches of hc_ghr, hc_ftq, hc_upd and hc_upd_tage, and the
 top-level tests) side by side with `make formal` (SymbiYosys), then
 `make coverage` and `make mutants`. Every step uses one job per core
 (`JOBS`, `MUTANT_JOBS`). CI calls it through `.ci/run`, which installs
-ccache from Debian. Every Verilator build of `make ci` compiles through
-ccache with its cache in `build/ccache`, so a mutant copy recompiles only
-the C++ that its fault changed, and a mutant's top-level tests stop at
-their first failure that is not a known failure.
+ccache from Debian.
 
-A clean clone restricted to two cores (`taskset`, empty `HOME`) passed
-`.ci/run` in 124 minutes: 198 passed, 0 failed, 2 known failures, every
-proof passed, coverage met, and every mutant killed, proved or waived.
-Of that time `make mutants` took 78 minutes and `make coverage` about 27.
-That is above the 80 minutes we aim for and above CI's limit of 120
-minutes (Known issue 17). On eight cores `.ci/run` took 28 minutes in the
-previous release, before the ten new mutant rows and toggle coverage; it
-has not been timed on eight cores since.
+The top-level tests run once per CI run. `make test` builds their
+testbench with coverage on and runs the whole list, and `make coverage`
+takes its data from that run, as long as the sources and the test list
+still match the digest the run recorded (otherwise it runs them again).
+Every Verilator build of `make ci` compiles through ccache with its cache
+in `build/ccache`. A mutant copy is built with its Verilated code split
+into small files (`--output-split`, `--output-split-cfuncs`), so ccache
+recompiles only the files that its fault changed, and the copy's
+testbench is built once for all the tests of its row. A mutant's
+top-level tests stop at their first failure that is not a known failure.
+
+A clean clone with an empty `HOME` passed `.ci/run` in 59 minutes on two
+cores, measured with
+
+    git clone <repository> ci && cd ci
+    env HOME=$(mktemp -d) taskset -c 0,1 .ci/run
+
+It ended with 198 passed, 0 failed and 2 known failures, every proof
+passed, coverage met, and 36 mutants killed, 10 proved equivalent and 2
+waived. `make mutants` took 36 minutes of it. The other six cores of the
+machine were busy with a synthesis and two layouts during that run. The
+same command without `taskset`, on all eight cores with the layouts
+paused, took 17 minutes (`make mutants` 7 minutes 27 seconds) with the
+same results.
 
 Sign-off runs outside CI and takes hours:
 
@@ -175,41 +188,47 @@ rest come from recursion deeper than 16.
 ### Synthesis
 
 Synthesis of the full-size design at the slow corner, ideal clock and
-wires (`make synth`, on the RTL of this release):
+wires (`make synth`, on the RTL of this tree):
 
 | Figure | Value |
 |---|---|
-| Standard cells | 248,858, and 41,128 buffers added by the flow's gain buffering before timing |
+| Standard cells | 276,021, and 48,158 buffers added by the flow's gain buffering before timing |
 | Macros | 137 (124 fakeregfile_128x64, 13 fakeregfile_64x64) |
-| Area | 68,101 um² (30,227 standard cells, 37,874 macros) |
-| Worst setup slack at 3.0 ns | +966 ps (s1 thread select into the bimodal RAM address), total negative slack 0 |
-| s1 to s0 loop | +1,520 ps |
-| s1 TAGE hash to tagged RAM address | +1,964 ps |
-| s2 TAGE compare and final block | +1,175 ps |
-| s3 override kill | +2,099 ps |
-| s3 override restore of history, folds and return stack | +1,004 ps |
-| s3 override into the arbiter PC | +1,306 ps |
-| Flush refold | +2,438 ps |
-| s1 fold update and outgoing bits | +1,287 and +1,609 ps |
-| u2 tagged training and other training | +1,277 and +1,009 ps |
-| Write-buffer row compares, FTQ flush and free, registers | +1,053, +1,165 and +1,057 ps |
+| Area | 71,474 um² (33,600 standard cells, 37,874 macros) |
+| Worst setup slack at 3.0 ns | +973.5 ps (s3 allocation thread through the arbiter into a BTB RAM address), total negative slack 0 |
+| s1 to s0 loop, and the s1 BTB write enable | +1,621.2 and +1,246.3 ps |
+| s1 TAGE hash to tagged RAM address | +1,843.5 ps |
+| s2 TAGE compare and final block | +1,807.9 ps |
+| s3 override kill | +2,642.8 ps |
+| s3 override restore of history, folds and return stack | +1,775.5 ps |
+| s3 override into the arbiter PC | +1,348.3 ps |
+| Flush refold | +2,455.4 ps |
+| s1 fold update and outgoing bits | +1,584.6 and +1,887.8 ps |
+| u2 tagged training and other training | +1,038.8 and +1,020.5 ps |
+| Write-buffer row compares, FTQ flush and free, registers | +1,049.5, +1,500.2 and +1,186.4 ps |
+| Run time | 37 min 12 s (28 min 15 s of it in Yosys), peak memory 2.2 GB |
 
 No path has negative slack, so no RTL change or timing exception was
 needed. These figures have no wire delay and an ideal clock. They are not
-sign-off figures; the routed unit figures below are.
+sign-off figures, and the routed unit figures below are. The run shared
+the machine with two layouts and the two-core CI run.
 
-The cell counts are taken before the gain buffering, which the flow adds
-to the nets that Yosys leaves unbuffered (resets and the shared RAM
-address, data and mask nets). The table of the previous release gave
-245,333 cells for the RTL before the shared tagged write port, the
-window-loop insertion and the allocation exception, and read that count
-as including its 40,112 buffers, which was wrong. This run, on the RTL
-with those changes, gives 248,858 cells, 3,525 (1.4%) more. A netlist
-made during the previous release for the gate-level test gave 248,979
-cells, but the RTL it was made from was not recorded. Neither earlier
-netlist was kept, so the growth has not been split between the changes.
-Synthesis took about three hours on a shared
-machine, nearly all of it in ABC.
+The flow maps each large module on its own (`SYNTH_HIERARCHICAL = 1` in
+`syn/config.mk`). Over the flattened design, ABC took nearly all of a
+three-hour run. Both settings were run on the RTL of the previous tree,
+which lacks the registered training valid of this one:
+
+| Setting | Standard cells | Buffers added | Area (um²) | Worst setup slack | Run time |
+|---|---|---|---|---|---|
+| Flattened | 248,858 | 41,128 | 68,101 | +966 ps | about 3 h |
+| Each module on its own | 275,783 | 48,016 | 71,456 | +923.4 ps | 1 h 36 min |
+
+Both runs shared the machine with other jobs. Mapping each module on its
+own gives 11% more cells and 5% more area, which we did not trace to its
+causes, and keeps the worst slack positive, so we kept it. The cell
+counts are taken before the gain buffering, which the flow adds to the
+nets that Yosys leaves unbuffered (resets and the shared RAM address,
+data and mask nets).
 
 ### Gate-level tests
 
@@ -229,13 +248,23 @@ the start PC is the expected one. At the end it reads the retired and
 mispredict counters, `PROTO_ERR` and `STATUS`. On the RTL in Icarus the
 test passes in 2,597 cycles.
 
-| Phase, netlist of this release | Result |
+| Phase, netlist of `make synth` on this tree | Result |
 |---|---|
 | Reset, `bpu_ready` high 3 cycles after `rst_n` | every control output known |
 | `ID` read, sweep polled through `STATUS` | `ID` correct, sweep ended by cycle 1,037 |
-| Restart of the four threads and traffic | fails: `ft_valid` unknown from cycle 1,049 (Known issue 14) |
+| Restart of the four threads and 1,500 cycles of traffic | every check passed, every control output known in every cycle |
+| Blocks delivered, dropped and retired per thread | 250, 249, 250 and 254 delivered, 5 to 15 dropped by flushes, 219 to 227 retired |
+| Counters at the end | retired instructions and conditional mispredicts as executed, `PROTO_ERR` and `STATUS` zero, no training packet dropped, 126 overrides |
 
-The netlist run took 630 s of simulation.
+The netlist passes in 2,597 cycles, the same count and the same figures
+as the RTL. The simulation took 773 s and the whole of `make gates`
+821 s. The previous netlist failed this test after the sweep, because
+unknown read data of the never-written snapshot RAM reached the write
+buffer's control state through gates that did not mask it. The training
+valid of u3 now has a reset flop of its own (`train_valid_u3`), which
+gates the u3 packet and every push, and the use-alternate counters and
+the allocation LFSR take their change at the end of u3 under the same
+flop (specification, section Unknown values after reset).
 
 `make gates-top` builds the top-level testbench in Verilator with the
 netlist as a second instance beside the RTL. Both get the same inputs in
@@ -249,68 +278,108 @@ Every bound checker stays on the RTL instance, and none binds to the
 netlist. Verilator simulates two states, so the netlist's flops and RAM
 words start from random values, as in the RTL tests.
 
-On the netlist of this release the build did not finish in the time
-left: Verilator's front end alone ran for over an hour on the 250,000
-cells of the netlist, on a machine shared with other runs, so the test
-has no result yet (Known issue 15). With a renamed copy of the RTL in the
-netlist's place (`HC_NETLIST=rtl make gates-top`), which checks the
-harness itself, both tests pass, and a copy with one output bit inverted
-on some blocks fails `four_thread_c` at the first such block.
+The simulated netlist is a cell-function copy. Verilator's front end did
+not get through the platform's cell models at 276,000 instances, so
+`syn/gates_top.sh` has Yosys read the flow's WC Liberty files with
+`read_liberty -ignore_miss_func`, which turns every cell into its logic
+function, read the netlist with the RAM macros as black boxes, flatten it
+and write it out as plain gates and flops (595,594 of them). The macros
+run on the models of `rtl/hc_bpu_macros.f`, as in every other build.
+
+On the netlist of `make synth` on this tree, both tests pass with every
+netlist output equal to the RTL's in every cycle:
+
+| Step or test | Cycles | Result | Run time | Peak memory |
+|---|---|---|---|---|
+| Yosys cell-function copy | | | 4 min 3 s | 6.0 GB |
+| Verilator build at `-O0` | | | 9 min 21 s | 3.3 GB |
+| `four_thread_c`, seed 4 | 24,531 | pass | 1 min 46 s | |
+| `reset_traffic`, seed 11 | 16,740 | pass | 1 min 12 s | |
+
+With a renamed copy of the RTL in the netlist's place
+(`HC_NETLIST=rtl make gates-top`), which checks the harness itself, both
+tests pass. To see the comparison fail on the real netlist, we edited a
+copy of its cell-function netlist by hand so that bit 1 of `ft_next_pc`
+is inverted on every block whose next PC has bits 6:1 equal to 0x2a, and
+ran `four_thread_c` on it with the same build settings. It stopped at the
+first such block, in cycle 1,181 (RTL 0x10054, netlist 0x10056). No make
+target repeats that check.
 
 ### Place and route
 
-The top level synthesizes to about 250,000 cells, six times the 40,000
-up to which a block is laid out whole, so `make pnr` lays out the units
-one at a time. Every unit is built from one configuration, `syn/pnr.mk`
-with the unit named by `HC_UNIT`, and one SDC, `syn/pnr.sdc`. The SDC has
-the 3,000 ps clock and on every other port a maximum delay of 600 ps and
-a minimum of 50 ps, in and out, counted from the clock at one of the
-unit's own flops. A unit's `rst_n` is the synchronized reset, so it gets
-recovery and removal checks like any other input. The flow repairs hold
-to a margin of 20 ps (`HOLD_SLACK_MARGIN`) rather than zero, because it
-repairs on estimated parasitics and the routed ones move fast-corner hold
-and removal slack by some tens of ps; this is what keeps the removal
+The top level synthesizes to about 276,000 cells and 137 macros, far more
+than a layout on this machine can hold in 24 GB, so `make pnr` lays out
+the units one at a time. Every unit is built from one configuration,
+`syn/pnr.mk` with the unit named by `HC_UNIT`, and one SDC, `syn/pnr.sdc`.
+The SDC has the 3,000 ps clock and on every other port a maximum delay of
+600 ps and a minimum of 50 ps, in and out, counted from the clock at one
+of the unit's own flops. A unit's `rst_n` is the synchronized reset, so it
+gets recovery and removal checks like any other input. The flow repairs
+hold to a margin of 20 ps (`HOLD_SLACK_MARGIN`) rather than zero, because
+it repairs on estimated parasitics and the routed ones move fast-corner
+hold and removal slack by some tens of ps. This is what keeps the removal
 checks of `rst_n`, a port with thousands of flops on it, positive at the
-fast corner. Three units pass 40,000 cells at full size and are laid out
-smaller:
+fast corner.
 
-| Unit | Full size | Cells at full size | Laid out at |
+A unit is laid out at a size of at most about 25,000 standard cells and
+16 macros, through its own parameters, so that its detailed routing fits
+in memory and ends in a few hours. Each reduction is stated in
+`syn/pnr.mk` with its reason:
+
+| Unit | Full size | At full size | Laid out at |
 |---|---|---|---|
-| hc_ghr | 1,024-bit history per thread, lengths up to 640 | 103,231 | 256-bit history, lengths 5, 11, 25, 57, 127, 190 and 252 (35,890 cells) |
-| hc_ftq | 64 entries, 32 per thread | 41,570 | 32 entries, 16 per thread (39,506 cells) |
-| hc_ras | 16 entries per thread | 46,572 | 8 entries per thread, `PTR_W` = 3 (23,826 cells) |
+| hc_btb | 1,024 sets of 4 ways | 7,877 cells, 64 macros | 256 sets (`SETS` 256, `SET_W` 8), 16 macros |
+| hc_tage | 512 bimodal rows, 1,024 rows per tagged table | 8,493 cells, 60 macros | 128 bimodal and 256 tagged rows, 15 macros |
+| hc_ghr | 1,024-bit history per thread, lengths up to 640 | 103,231 cells | 128-bit history, lengths 5, 11, 25, 57, 84, 104 and 124 |
+| hc_ras | 16 entries per thread | 46,572 cells | 4 entries per thread (`PTR_W` 2) |
+| hc_ftq | 64 entries, 32 per thread | 41,570 cells | 40 entries, 16 per thread, 13 macros |
+| hc_upd, hc_arb, hc_regs | | 31,721, 2,243 and 10,341 cells | full size |
+
+The core of a macro unit is sized from its macros packed in rows with
+their 4 um halos, plus its standard cells at 50% (40% in hc_ftq), and not
+from a utilization. The timing of the full-size design is the `make synth`
+figure above, without wires.
 
 `syn/check_pnr.py` reads the routed report of a unit and the router's
 DRC report, and fails the unit on any unrouted net, any violation left by
 the detailed router, negative setup or hold slack at the slow (WC) or
 fast (BC) corner, or a report that is missing or cannot be parsed. Timing
 is taken from the routed design with extracted parasitics and a
-propagated clock. `build/pnr/summary.txt` collects the verdicts.
+propagated clock. A unit also fails when any step of the flow fails,
+including the power grid check of its final report.
+`build/pnr/summary.txt` collects the verdicts.
 
 Every figure below was measured by `syn/pnr.sh` (the unit half of
-`make pnr`) with `HC_UNITS` naming the unit, on the RTL of this release.
-Cells are logic cells without fillers, tap cells and decaps, and slack is
-in ps. A unit that did not reach the end of detailed routing shows the
-figures of global routing (WC setup and the count of WC hold violations,
-estimated wires), which are not sign-off figures.
+`make pnr`) with `HC_UNITS` naming the unit. Cells are logic cells
+without fillers, tap cells and decaps, areas are in um² (standard cells,
+macros and the core), and slack is in ps. Run times are wall time with
+`NUM_CORES` threads on a machine that ran other layouts beside each one.
+hc_arb and hc_regs were laid out on the previous tree. Their RTL has not
+changed since, apart from the named port widths, which elaborate to the
+same design.
 
-| Unit | Cells | Area (um²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Result |
-|---|---|---|---|---|---|---|---|---|
-| hc_arb | 2,243 | 275 | +458.2 | +43.5 | +1,177.0 | +35.8 | 0 | pass |
-| hc_regs | 10,341 | 1,318 | +843.5 | +50.9 | +1,358.2 | +39.3 | 0 | pass |
-| hc_ras (8 entries) | 23,826 | | +1,089 (global route) | 0 violations | | | 4,039 after two passes | fail, detailed routing not finished |
-| hc_btb | 7,877 and 64 macros | | +310 (global route) | 0 violations | | | | fail, detailed router out of memory |
-| hc_tage | 8,493 and 60 macros | | +374 (global route) | 0 violations | | | | fail, detailed router out of memory |
-| hc_upd | 31,721 | | +259 (global route) | 0 violations | | | | fail, detailed routing not finished |
-| hc_ghr | 35,890 | | +571 (global route) | 0 violations | | | | fail, detailed routing not run |
-| hc_ftq | 39,506 | | | | | | | fail, global routing congested |
+| Unit | Size | Cells | Macros | Area: cells, macros, core | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Run time | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| hc_arb | full | 2,243 | 0 | 275, 0, not recorded | +458.2 | +43.5 | +1,177.0 | +35.8 | 0 | 27 min | pass |
+| hc_regs | full | 10,341 | 0 | 1,318, 0, not recorded | +843.5 | +50.9 | +1,358.2 | +39.3 | 0 | 2 h 25 min | pass |
+| hc_btb | 256 sets | 6,595 | 16 | 702, 4,494, 14,117 | +866.5 | +40.2 | +1,341.6 | +23.2 | 0 | 79 min, 2 threads | pass, first attempt |
+| hc_tage | quarter rows | 8,234 | 15 | 1,039, 4,213, 12,502 | +1,366.8 | +32.7 | +1,603.0 | +18.3 | 0 | 93 min, 2 threads (17 min of it paused) | pass, second attempt |
+| hc_ghr | 128-bit history | 22,662 | 0 | 2,868, 0, 9,632 | +846.6 | +42.7 | +1,310.8 | +24.3 | 0 | 108 min, 4 threads (17 min of it paused) | pass, first attempt |
+| hc_ras | 4 entries per thread | 13,357 | 0 | | | | | | | | detailed routing not finished (Known issue 6) |
+| hc_upd | full | 31,721 | 0 | | | | | | | | detailed routing not finished (Known issue 6) |
+| hc_ftq | 40 entries | | 13 | | | | | | | | not run at this size (Known issue 6) |
 
-hc_arb took 27 minutes and hc_regs 2 h 25 min, 1 h 41 min of it in
-detailed routing, on a machine shared with other runs. Known issue 6
-gives the reasons for the other units. A path between two units is checked here
-only as two halves against the port budgets, so the unit results do not
-cover the paths that cross units. `make synth` times those at the top
-level, without wires.
+The first attempt at hc_tage routed with no violation and positive slack
+at both corners (7,818 cells, WC setup +1,282.3 and hold +25.6, BC setup
++1,560.2 and hold +17.7), but its final report failed the power grid
+check, because a 2 um piece of row between the last macro of a row and
+the core edge had no ground strap. The second attempt ends the rows at
+the placement halo. The detailed router peaked at 9.4 GB on hc_ghr, 7.0 GB
+on hc_tage and 5.9 GB on hc_btb.
+
+A path between two units is checked here only as two halves against the
+port budgets, so the unit results do not cover the paths that cross
+units. `make synth` times those at the top level, without wires.
 
 ## Verification
 
@@ -332,7 +401,7 @@ are in `doc/verification.rst`.
 |---|---|---|
 | Top-level tests, bit-exact against the model | 99 passed, 2 known failures (Known issue 1) | `dv/run_tests.sh`, part of `make test` |
 | Unit tests (hc_ghr, hc_ftq, hc_upd, hc_upd_tage) and model self-test | 10, 15, 22, 17 and 34 passed | `make test` |
-| RTL line and branch coverage over the top-level tests | 822 of 822 lines, 427 of 428 branches, every cover point hit | `make coverage` |
+| RTL line and branch coverage over the top-level tests | 836 of 836 lines, 431 of 432 branches, every cover point hit | `make coverage` |
 | Toggle coverage of the modules that are mostly continuous logic, gated at 90% | hc_btb_slots 99.4%, hc_ghr_fold_push 100%, hc_ghr_fold_tree 100%, hc_ras_restore 100%, hc_tage_hash 100%, hc_tage_pred 99.6%, hc_upd_tage 95.2%, hc_upd_tage_slot 98.1%, with the constant bits listed in `dv/tb/toggle_exclusions.txt` left out | `make coverage` |
 | Formal proofs (arbiter, write buffer and wait bound, history and folds at a 32-bit buffer, return stacks, FTQ at eight entries) | unbounded, k-induction, all passed | `make formal` |
 | Mutants (48 deliberate one-line faults) | 36 killed, 10 proved equivalent, 2 waived | `make mutants` |
@@ -396,26 +465,16 @@ a weakness that a test, review or probe found, with its reason.
    writes to the table whose row it reads stay rare, and a run in which
    every oldest packet writes that table is not reached. The `wbuf`
    proof covers the bound for any sequence of requests.
-6. `make pnr` fails. hc_arb and hc_regs pass. The other units
-   reached the figures in the Place and route table and no further, after
-   two attempts each (the last release and this one):
-   hc_btb and hc_tage, whose 64 and 60 register-file macros give them a
-   die of about 75,000 um² at 25% utilization, passed placement, clock
-   tree synthesis and global routing with positive setup slack and no
-   hold violation, but their detailed router grew past the machine's
-   23 GB and was killed (hc_tage at 20.5 GB a fifth of the way through its
-   first pass, hc_btb at 12 GB a tenth of the way). hc_upd and hc_ghr
-   passed global routing, but their detailed routing, which took 1 h 41 min
-   for the 10,341 cells of hc_regs, could not be run to the end in the
-   time left on a shared machine. hc_ras at eight entries per thread went
-   through two passes of the detailed router (14,984 and then 4,039
-   violations left) before it had to be stopped for the same reason; an
-   earlier start was stopped to keep the machine's memory free. hc_ftq failed global routing at 30%
-   utilization with an overflow of three routing cells on M3 to M5; the
-   router suggests a lower layer adjustment. Fitting the macro units
-   needs a smaller die (a denser macro placement) or a machine with more
-   memory, and the standard-cell units need several hours of routing
-   each.
+6. `make pnr` fails on three units. hc_arb, hc_regs, hc_btb, hc_tage and
+   hc_ghr pass at the sizes in the Place and route section. hc_ras at
+   four entries per thread and hc_upd at full size were started in their
+   first attempt at these sizes, but their detailed routing did not end
+   in the time the run had. hc_ftq at 40 entries has not been laid out.
+   In earlier attempts at other sizes, hc_upd passed global routing with
+   +259 ps of WC setup slack, hc_ras at eight entries went through two
+   passes of the detailed router (14,984 and then 4,039 violations left)
+   without ending, and hc_ftq at 32 entries and 30% utilization failed
+   global routing with an overflow on M3 to M5.
 7. A BTB entry holds two branch slots per 32-byte window. Windows with
    more branches (in `calls` and `ackermann`) keep evicting each other's
    slots, which is most of the return mispredictions of ackermann.
@@ -447,51 +506,12 @@ a weakness that a test, review or probe found, with its reason.
     while a packet computed from the old record is still in the write
     buffer, so that packet's useful write can set the bit again. The
     specification allows it and the model follows it.
-14. The gate-level test from unknown state (`make gates`) fails on the
-    netlist of this release after the sweep: `ft_valid` is unknown from
-    cycle 1,049. Reset and the sweep are clean. A trace through the
-    netlist shows the cause. The tagged write valid of hc_upd_tage
-    (`tage_wr_valid_u2`, which the RTL qualifies with `train_valid_u2`)
-    is computed by the synthesized gates in a form in which a 0 on the
-    train valid does not mask unknown inputs. Before the first retire the
-    snapshot RAM of the FTQ has never been written, so its read data is
-    unknown, the write valid goes unknown, and the write buffer's count,
-    head pointer and pending bits follow during the sweep. When the sweep
-    ends, the buffer's blocked count makes `grant_stall` unknown, and the
-    grant, the s1 to s3 valids, the FTQ tail pointer and finally
-    `ft_valid` go unknown. This is pessimism of four-state simulation,
-    not a fault of the function. The RTL now gates the u3 packet and every
-    push with a reset flop of its own (`train_valid_u3`), and the
-    use-alternate counters and the allocation LFSR take their u2 change
-    at the end of u3 under the same flop (specification, section Reset).
-    hc_upd synthesized alone through the flow and simulated in Icarus
-    with the ASAP7 cell models, with `train_valid_u2` low and unknown
-    snapshot and record inputs, shows the difference: before the change
-    the write buffer's count, pointers and tagged pending bits, the
-    tagged recent-row valids and the use-alternate counters go unknown,
-    and after it every reset flop stays known except the gated u3 valids.
-    The full design has not been synthesized again, so `make gates` has
-    no result on the change yet.
-15. No top-level test has run on the netlist yet. `make gates-top` (the
-    netlist beside the RTL in Verilator, every output compared in every
-    cycle) passes with a renamed RTL copy in the netlist's place, but its
-    build on the real netlist did not finish within the time left: the
-    front end alone ran for over an hour on a shared machine. Its
-    measurement is owed.
-16. In four-state simulation the retire one-hot of hc_ftq
+14. In four-state simulation the retire one-hot of hc_ftq
     (`rt_onehot_u1`) became unknown when the retire handle was unknown,
     even while `rt_valid` was low, and the unknown then reached the free
     list. The RTL now decodes the handle first and masks the one-hot with
-    the retire, so an unknown idle handle stays out of the free list. The
-    gate-level testbench still drives known values on idle payload
-    inputs, and `doc/interface.rst` does not require them.
-17. `.ci/run` takes 124 minutes on two cores, above the 80 we aim for and
-    above CI's 120-minute limit, so a two-core machine would not finish
-    it. The mutant rows with a top-level test take 110 to 360 s each
-    there, mostly recompiling the testbench: Verilator puts the fast code
-    into as many compile units as build jobs, so a one-line fault
-    recompiles half of the model even through ccache. `make coverage`
-    runs every top-level test a second time. Finer compile units for the
-    mutant builds and one instrumented run of the top-level tests for
-    both `make test` and `make coverage` are the cuts we plan; neither has
-    been made or measured yet.
+    the retire. `doc/interface.rst` requires every idle payload to be
+    ignored, and the top-level tests drive random values on them, but
+    Verilator simulates two states, and the gate-level testbench holds
+    idle payloads at their last known values. So no test drives unknown
+    values on an idle payload of the netlist.
