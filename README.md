@@ -28,8 +28,8 @@ whole trace suite but missed on two traces (Known issue 1). Of the
 sign-off runs, `make synth` gives positive slack on every path of the
 full-size design, `make gates` passes on its netlist from unknown state,
 and `make gates-top` passes with every output of the netlist equal to the
-RTL's in every cycle. Five of the eight units pass layout at the sizes of
-`syn/pnr.mk`, and `make pnr` fails on the other three (Known issue 6).
+RTL's in every cycle. Six of the eight units pass layout at the sizes of
+`syn/pnr.mk`, and `make pnr` fails on the other two (Known issue 6).
 
 ## Features
 
@@ -365,7 +365,7 @@ same design.
 | hc_btb | 256 sets | 6,595 | 16 | 702, 4,494, 14,117 | +866.5 | +40.2 | +1,341.6 | +23.2 | 0 | 79 min, 2 threads | pass, first attempt |
 | hc_tage | quarter rows | 8,234 | 15 | 1,039, 4,213, 12,502 | +1,366.8 | +32.7 | +1,603.0 | +18.3 | 0 | 93 min, 2 threads (17 min of it paused) | pass, second attempt |
 | hc_ghr | 128-bit history | 22,662 | 0 | 2,868, 0, 9,632 | +846.6 | +42.7 | +1,310.8 | +24.3 | 0 | 108 min, 4 threads (17 min of it paused) | pass, first attempt |
-| hc_ras | 4 entries per thread | 13,357 | 0 | | | | | | | | detailed routing not finished (Known issue 6) |
+| hc_ras | 4 entries per thread | 12,734 | 0 | 1,582, 0, 5,279 | +1,120.2 | +53.6 | +1,486.0 | +38.8 | 0 | 140 min, 2 threads (17 min of it paused) | pass, first attempt |
 | hc_upd | full | 31,721 | 0 | | | | | | | | detailed routing not finished (Known issue 6) |
 | hc_ftq | 40 entries | | 13 | | | | | | | | not run at this size (Known issue 6) |
 
@@ -375,7 +375,7 @@ at both corners (7,818 cells, WC setup +1,282.3 and hold +25.6, BC setup
 check, because a 2 um piece of row between the last macro of a row and
 the core edge had no ground strap. The second attempt ends the rows at
 the placement halo. The detailed router peaked at 9.4 GB on hc_ghr, 7.0 GB
-on hc_tage and 5.9 GB on hc_btb.
+on hc_tage, 5.9 GB on hc_btb and 5.8 GB on hc_ras.
 
 A path between two units is checked here only as two halves against the
 port budgets, so the unit results do not cover the paths that cross
@@ -465,16 +465,15 @@ a weakness that a test, review or probe found, with its reason.
    writes to the table whose row it reads stay rare, and a run in which
    every oldest packet writes that table is not reached. The `wbuf`
    proof covers the bound for any sequence of requests.
-6. `make pnr` fails on three units. hc_arb, hc_regs, hc_btb, hc_tage and
-   hc_ghr pass at the sizes in the Place and route section. hc_ras at
-   four entries per thread and hc_upd at full size were started in their
-   first attempt at these sizes, but their detailed routing did not end
-   in the time the run had. hc_ftq at 40 entries has not been laid out.
-   In earlier attempts at other sizes, hc_upd passed global routing with
-   +259 ps of WC setup slack, hc_ras at eight entries went through two
-   passes of the detailed router (14,984 and then 4,039 violations left)
-   without ending, and hc_ftq at 32 entries and 30% utilization failed
-   global routing with an overflow on M3 to M5.
+6. `make pnr` fails on two units. hc_arb, hc_regs, hc_btb, hc_tage,
+   hc_ghr and hc_ras pass at the sizes in the Place and route section.
+   hc_upd at full size (31,785 cells) was started in its first attempt
+   under these settings and reached detailed routing with +225.6 ps of
+   estimated WC setup slack after global routing, but its detailed
+   routing did not end in the time the run had. hc_ftq at 40 entries has
+   not been laid out. In earlier attempts at other settings, hc_upd passed
+   global routing with +259 ps, and hc_ftq at 32 entries and 30%
+   utilization failed global routing with an overflow on M3 to M5.
 7. A BTB entry holds two branch slots per 32-byte window. Windows with
    more branches (in `calls` and `ackermann`) keep evicting each other's
    slots, which is most of the return mispredictions of ackermann.
