@@ -40,7 +40,6 @@ export HOLD_SLACK_MARGIN = 20
 # so its core holds three rows of six. hc_ftq gets a square core with the
 # area of its macros and halos plus its standard cells at 40%, because its
 # flop arrays congested global routing at 32 entries.
-#
 ifneq ($(filter $(HC_UNIT),hc_btb hc_tage hc_ftq),)
 export CORE_UTILIZATION =
 export MACRO_PLACE_HALO = 4 4
