@@ -333,7 +333,7 @@ in memory and ends in a few hours. Each reduction is stated in
 | hc_ghr | 1,024-bit history per thread, lengths up to 640 | 103,231 cells | 128-bit history, lengths 5, 11, 25, 57, 84, 104 and 124 |
 | hc_ras | 16 entries per thread | 46,572 cells | 4 entries per thread (`PTR_W` 2) |
 | hc_ftq | 64 entries, 32 per thread | 41,570 cells | 40 entries, 16 per thread, 13 macros |
-| hc_upd, hc_arb, hc_regs | | 31,721, 2,243 and 10,341 cells | full size |
+| hc_upd, hc_arb, hc_regs | | 31,785, 2,243 and 10,341 cells | full size |
 
 The core of a macro unit is sized from its macros packed in rows with
 their 4 um halos, plus its standard cells at 50% (40% in hc_ftq), and not
@@ -366,7 +366,7 @@ same design.
 | hc_tage | quarter rows | 8,234 | 15 | 1,039, 4,213, 12,502 | +1,366.8 | +32.7 | +1,603.0 | +18.3 | 0 | 93 min, 2 threads (17 min of it paused) | pass, second attempt |
 | hc_ghr | 128-bit history | 22,662 | 0 | 2,868, 0, 9,632 | +846.6 | +42.7 | +1,310.8 | +24.3 | 0 | 108 min, 4 threads (17 min of it paused) | pass, first attempt |
 | hc_ras | 4 entries per thread | 12,734 | 0 | 1,582, 0, 5,279 | +1,120.2 | +53.6 | +1,486.0 | +38.8 | 0 | 140 min, 2 threads (17 min of it paused) | pass, first attempt |
-| hc_upd | full | 31,721 | 0 | | | | | | | | detailed routing not finished (Known issue 6) |
+| hc_upd | full | 31,785 | 0 | | | | | | | | detailed routing not finished (Known issue 6) |
 | hc_ftq | 40 entries | | 13 | | | | | | | | not run at this size (Known issue 6) |
 
 The first attempt at hc_tage routed with no violation and positive slack
