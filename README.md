@@ -28,8 +28,9 @@ whole trace suite but missed on two traces (Known issue 1). Of the
 sign-off runs, `make synth` gives positive slack on every path of the
 full-size design, `make gates` passes on its netlist from unknown state,
 and `make gates-top` passes with every output of the netlist equal to the
-RTL's in every cycle. Six of the eight units pass layout at the sizes of
-`syn/pnr.mk`, and `make pnr` fails on the other two (Known issue 6).
+RTL's in every cycle. Seven of the eight units pass layout at the sizes
+of `syn/pnr.mk`, and hc_ftq has not been laid out at its size, so
+`make pnr` has not passed as a whole (Known issue 6).
 
 ## Features
 
@@ -333,7 +334,7 @@ in memory and ends in a few hours. Each reduction is stated in
 | hc_ghr | 1,024-bit history per thread, lengths up to 640 | 103,231 cells | 128-bit history, lengths 5, 11, 25, 57, 84, 104 and 124 |
 | hc_ras | 16 entries per thread | 46,572 cells | 4 entries per thread (`PTR_W` 2) |
 | hc_ftq | 64 entries, 32 per thread | 41,570 cells | 40 entries, 16 per thread, 13 macros |
-| hc_upd, hc_arb, hc_regs | | 31,785, 2,243 and 10,341 cells | full size |
+| hc_upd, hc_arb, hc_regs | | 31,925, 2,243 and 10,341 cells | full size |
 
 The core of a macro unit is sized from its macros packed in rows with
 their 4 um halos, plus its standard cells at 50% (40% in hc_ftq), and not
@@ -366,7 +367,7 @@ same design.
 | hc_tage | quarter rows | 8,234 | 15 | 1,039, 4,213, 12,502 | +1,366.8 | +32.7 | +1,603.0 | +18.3 | 0 | 93 min, 2 threads (17 min of it paused) | pass, second attempt |
 | hc_ghr | 128-bit history | 22,662 | 0 | 2,868, 0, 9,632 | +846.6 | +42.7 | +1,310.8 | +24.3 | 0 | 108 min, 4 threads (17 min of it paused) | pass, first attempt |
 | hc_ras | 4 entries per thread | 12,734 | 0 | 1,582, 0, 5,279 | +1,120.2 | +53.6 | +1,486.0 | +38.8 | 0 | 140 min, 2 threads (17 min of it paused) | pass, first attempt |
-| hc_upd | full | 31,785 | 0 | | | | | | | | detailed routing not finished (Known issue 6) |
+| hc_upd | full | 31,925 | 0 | 4,610, 0, 14,775 | +249.2 | +58.1 | +1,387.4 | +36.7 | 0 | 75 min, 6 threads | pass, first attempt |
 | hc_ftq | 40 entries | | 13 | | | | | | | | not run at this size (Known issue 6) |
 
 The first attempt at hc_tage routed with no violation and positive slack
@@ -375,7 +376,7 @@ at both corners (7,818 cells, WC setup +1,282.3 and hold +25.6, BC setup
 check, because a 2 um piece of row between the last macro of a row and
 the core edge had no ground strap. The second attempt ends the rows at
 the placement halo. The detailed router peaked at 9.4 GB on hc_ghr, 7.0 GB
-on hc_tage, 5.9 GB on hc_btb and 5.8 GB on hc_ras.
+on hc_tage, 5.9 GB on hc_btb, 5.8 GB on hc_ras and 13.5 GB on hc_upd.
 
 A path between two units is checked here only as two halves against the
 port budgets, so the unit results do not cover the paths that cross
@@ -465,15 +466,12 @@ a weakness that a test, review or probe found, with its reason.
    writes to the table whose row it reads stay rare, and a run in which
    every oldest packet writes that table is not reached. The `wbuf`
    proof covers the bound for any sequence of requests.
-6. `make pnr` fails on two units. hc_arb, hc_regs, hc_btb, hc_tage,
-   hc_ghr and hc_ras pass at the sizes in the Place and route section.
-   hc_upd at full size (31,785 cells) was started in its first attempt
-   under these settings and reached detailed routing with +225.6 ps of
-   estimated WC setup slack after global routing, but its detailed
-   routing did not end in the time the run had. hc_ftq at 40 entries has
-   not been laid out. In earlier attempts at other settings, hc_upd passed
-   global routing with +259 ps, and hc_ftq at 32 entries and 30%
-   utilization failed global routing with an overflow on M3 to M5.
+6. `make pnr` has not passed as a whole. hc_arb, hc_regs, hc_btb,
+   hc_tage, hc_ghr, hc_ras and hc_upd pass at the sizes in the Place and
+   route section, but hc_ftq at 40 entries has not been laid out. Its
+   earlier attempt, at 32 entries and 30% utilization, failed global
+   routing with an overflow on M3 to M5. Its size in `syn/pnr.mk` gives
+   it a core sized from its 13 macros and its standard cells at 40%.
 7. A BTB entry holds two branch slots per 32-byte window. Windows with
    more branches (in `calls` and `ackermann`) keep evicting each other's
    slots, which is most of the return mispredictions of ackermann.
