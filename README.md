@@ -175,8 +175,8 @@ Return mispredictions over executed returns (tests
 | Program | Returns | Stack on | Stack off |
 |---|---|---|---|
 | calls | 2,095 | 0.22 | 0.45 |
-| fnptr | 721 | 0.24 | 0.57 |
-| quicksort | 224 | 0.03 | 0.49 |
+| fnptr | 721 | 0.25 | 0.57 |
+| quicksort | 224 | 0.03 | 0.48 |
 | ackermann | 1,173 | 0.78 | 0.66 |
 
 Most ackermann return mispredictions are returns the BTB does not hold.
@@ -322,10 +322,11 @@ hold and removal slack by some tens of ps. This is what keeps the removal
 checks of `rst_n`, a port with thousands of flops on it, positive at the
 fast corner.
 
-A unit is laid out at a size of at most about 25,000 standard cells and
-16 macros, through its own parameters, so that its detailed routing fits
-in memory and ends in a few hours. Each reduction is stated in
-`syn/pnr.mk` with its reason:
+A unit larger than about 25,000 standard cells or 16 macros is laid out
+at a reduced size, set through its own parameters, so that its detailed
+routing fits in memory and ends in a few hours. The limit does not apply
+to a unit that already passes at a larger size, so hc_upd is laid out at
+its full size. Each reduction is stated in `syn/pnr.mk` with its reason:
 
 | Unit | Full size | At full size | Laid out at |
 |---|---|---|---|
@@ -334,7 +335,14 @@ in memory and ends in a few hours. Each reduction is stated in
 | hc_ghr | 1,024-bit history per thread, lengths up to 640 | 103,231 cells | 128-bit history, lengths 5, 11, 25, 57, 84, 104 and 124 |
 | hc_ras | 16 entries per thread | 46,572 cells | 4 entries per thread (`PTR_W` 2) |
 | hc_ftq | 64 entries, 32 per thread | 41,570 cells | 40 entries, 16 per thread, 13 macros |
-| hc_upd, hc_arb, hc_regs | | 31,925, 2,243 and 10,341 cells | full size |
+| hc_upd, hc_arb, hc_regs | | 31,925, 2,243 and 10,341 cells after routing (table below) | full size |
+
+The full-size counts of the reduced units were taken with `syn/pnr.mk`
+on an earlier tree, before their reductions were set, so no make target
+repeats them now, and their logs are not kept. They are synthesis counts
+for hc_ghr, hc_ras and hc_ftq. For hc_btb and hc_tage they come from a
+full-size layout that reached global routing before its detailed router
+ran out of memory.
 
 The core of a macro unit is sized from its macros packed in rows with
 their 4 um halos, plus its standard cells at 50% (40% in hc_ftq), and not
@@ -351,13 +359,14 @@ including the power grid check of its final report.
 `build/pnr/summary.txt` collects the verdicts.
 
 Every figure below was measured by `syn/pnr.sh` (the unit half of
-`make pnr`) with `HC_UNITS` naming the unit. Cells are logic cells
-without fillers, tap cells and decaps, areas are in um² (standard cells,
+`make pnr`) with `HC_UNITS` naming the unit. For every unit, Cells are
+the logic cells of the routed design as its final report counts them,
+without fillers, tap cells and decaps. Areas are in um² (standard cells,
 macros and the core), and slack is in ps. Run times are wall time with
 `NUM_CORES` threads on a machine that ran other layouts beside each one.
-hc_arb and hc_regs were laid out on the previous tree. Their RTL has not
-changed since, apart from the named port widths, which elaborate to the
-same design.
+hc_arb and hc_regs were laid out on the previous tree, and the logs of
+those two runs are not kept. Their RTL has not changed since, apart from
+the named port widths, which elaborate to the same design.
 
 | Unit | Size | Cells | Macros | Area: cells, macros, core | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Run time | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
