@@ -193,8 +193,10 @@ Run                 Cycles    Knobs                                  Head wraps 
                               restart 5
 ==================  ========  =====================================  ==================
 
-``dv/unit/ghr/run.sh`` passed all ten runs. It took 109 s of CPU time on
-the shared machine, about 70 s of it for the Verilator build.
+``dv/unit/ghr/run.sh`` passes all ten runs in ``make test``. Run by hand
+on an earlier tree, it took 109 s of CPU time on the shared machine,
+about 70 s of it for the Verilator build. No make target reports that
+time, and the log of that run is not kept.
 
 The hc_upd test ``window_loop`` trains 28 blocks whose BTB view holds two
 valid slots and meets a taken miss at an offset without a slot, and
@@ -318,10 +320,11 @@ write), and a random run fails when any count stays at zero. Seed 1
 meets the rarest, the exception with a skip, 28 times.
 
 ``dv/unit/updt/run.sh`` builds once and runs the nine directed tests and
-eight seeds (17 runs). It used about 100 CPU seconds, nearly all of them
-in the build. Of the two mutant rows that name it, M036 (an entry counts
-as free when its ``u`` is 3) fails all 17 runs, and M037 passes them and
-is proved equivalent (``python3 scripts/mutants.py run --id M036,M037``).
+eight seeds (17 runs). Run by hand on an earlier tree, whose log is not
+kept, it used about 100 CPU seconds, nearly all of them in the build. Of
+the two mutant rows that name it, M036 (an entry counts as free when its
+``u`` is 3) fails all 17 runs, and M037 passes them and is proved
+equivalent (``python3 scripts/mutants.py run --id M036,M037``).
 
 Tests
 -----
@@ -668,8 +671,10 @@ the traces already there keep their seeds and their results.
 
 A ratio is judged only when the run it is compared with has enough
 mispredictions for the margin to lie outside the spread between seeds:
-2,000 for target 2 and 500 for target 3. We ran six traces at 20,000
-lines on seeds 1 to 4 with the tagged tables to measure that spread.
+2,000 for target 2 and 500 for target 3. We measured that spread once,
+by hand, running six traces at 20,000 lines on seeds 1 to 4 with the
+tagged tables, on the design before the BTB window-loop rule. No make
+target repeats that sweep, and its logs are not kept.
 
 =========  ==============  ======
 Trace      Mispredictions  Spread
@@ -688,13 +693,15 @@ spread. ``hashprobe`` is the exception. Its spread is close to the
 margin, so a ratio near 1.05 there can pass on one seed and fail on
 another.
 
-Nine traces reach 2,000 reference mispredictions in their first 20,000
-lines and are judged on their own: ``quicksort``, ``strsearch``,
-``ackermann`` and ``calls``, and the five data-dependent programs
-``bstree``, ``heapsort``, ``hashprobe``, ``lzpack`` and ``editdist``. The
-others have fewer (the ``period`` loops, ``sieve``, ``pair``, ``matmul``
-and ``crc32`` fewer than 50). Their ratio is printed and marked as too
-few to judge, and they count in ``mpki_suite``, which is always judged.
+Eight traces reach 2,000 reference mispredictions in their first 20,000
+lines and are judged on their own: ``quicksort``, ``strsearch`` and
+``calls``, and the five data-dependent programs ``bstree``, ``heapsort``,
+``hashprobe``, ``lzpack`` and ``editdist``. ``ackermann`` is in the
+seed table above, but since the BTB window-loop rule its reference run
+mispredicts 1,680 times, so it is no longer judged. The others have
+fewer (the ``period`` loops, ``sieve``, ``pair``, ``matmul`` and
+``crc32`` fewer than 50). Their ratio is printed and marked as too few
+to judge, and they count in ``mpki_suite``, which is always judged.
 
 Bound checkers
 --------------
@@ -811,10 +818,11 @@ says why and runs the whole list again with ``COVERAGE=1``, so
 that run fails the target. A run in which a source changed while the tests
 ran leaves no manifest.
 
-Instrumentation roughly doubles the simulation time (100 CPU seconds against
-48 for six of the tests), and every module is measured for toggles, because
-Verilator 5.052 can turn toggle coverage off only together with line
-coverage, by file or line range. The coverage build compiles Verilator's
+Instrumentation roughly doubles the simulation time (100 CPU seconds
+against 48 for six of the tests, compared once by hand on an earlier tree
+whose logs are not kept), and every module is measured for toggles,
+because Verilator 5.052 can turn toggle coverage off only together with
+line coverage, by file or line range. The coverage build compiles Verilator's
 one-time code at ``-O0``, because the functions that register the coverage
 points take gcc many minutes at ``-O2``. The simulated code stays at ``-O2``.
 
@@ -855,9 +863,10 @@ Note that Verilator puts no line point on a continuous assignment. Much of
 the datapath is written with ``assign``, so line and branch coverage see it
 only through its ``?:`` arms, and toggle coverage is what measures it.
 Expression coverage (``--coverage-expr``) would reach those assignments
-too, but we leave it off. In Verilator 5.052 it stops with an internal
-error on the checkers' assertion messages, and with ``dv/`` excluded one
-generated C++ file was still compiling after eight minutes.
+too, but we leave it off. We tried it once by hand. In Verilator 5.052
+it stops with an internal error on the checkers' assertion messages, and
+with ``dv/`` excluded one generated C++ file was still compiling after
+eight minutes.
 
 Toggle coverage is gated for the eight modules that are mostly continuous
 logic: ``hc_tage_pred``, ``hc_tage_hash``, ``hc_ghr_fold_push``,
@@ -882,7 +891,7 @@ Every ``need_*`` check of the testbench also prints ``cover <name> <count>``
 in every test, whether or not that test sets a minimum. The script adds the
 counts up over the suite and lists, for each cover point, the total, the
 number of tests that reached it and the largest count of a single test. For
-example, ``need_slot1`` is reached by 22 tests while only ``slot1_flush``
+example, ``need_slot1`` is reached by 60 tests while only ``slot1_flush``
 requires it. Counts of the kind ``need_depth`` or ``need_occupancy`` are
 maxima per test, so only their largest value means anything.
 
@@ -974,7 +983,9 @@ Results
 ~~~~~~~
 
 Measured by ``make coverage`` inside ``.ci/run`` on this tree, over the
-99 top-level tests that pass (the two known failures leave no data file).
+98 top-level tests that pass and leave a data file. ``mpki_suite`` passes
+but only adds up the other MPKI runs, and the two known failures leave
+no data file.
 
 .. list-table::
    :header-rows: 1
@@ -1013,7 +1024,7 @@ bits 21:8 of the field masks of hc_upd_tage and a few wires of the
 allocation choice in hc_upd_tage_slot). They were not analysed one by
 one, because every gated module is above the gate. The modules outside
 the gate are reported too and were not analysed; the lowest is hc_regs
-at 64.1%.
+at 64.2%.
 
 Formal proofs
 -------------
@@ -1117,8 +1128,12 @@ checks them in real traffic.
      - unbounded (induction, 4)
      - 5 min 18 s (four threads), 1 min 57 s (two)
 
-Run times are for one job on an eight-core machine with other builds
-running. The whole target took 7 min 35 s with three jobs (``make -j3 formal``). ``make formal-<job>`` runs a single job.
+Run times are those of each job in an earlier run of ``make -j3 formal``
+on an eight-core machine with other builds running. That run took 7 min
+35 s in all, and its log is not kept. In the two CI runs of the README
+(``make formal`` inside ``.ci/run``), the longest proof, ``ghr``, took
+8 min 35 s on two cores and 7 min 25 s on eight. ``make formal-<job>``
+runs a single job.
 
 Each job was also run against copies of its unit with one injected
 fault, to see that it can fail. None of these copies passed.
