@@ -103,10 +103,17 @@ cores, measured with
 It ended with 198 passed, 0 failed and 2 known failures, every proof
 passed, coverage met, and 36 mutants killed, 10 proved equivalent and 2
 waived. `make mutants` took 36 minutes of it. The other six cores of the
-machine were busy with a synthesis and two layouts during that run. The
-same command without `taskset`, on all eight cores with the layouts
-paused, took 17 minutes (`make mutants` 7 minutes 27 seconds) with the
-same results.
+machine were busy with a synthesis and two layouts during that run. It
+ran on an earlier tree whose RTL differs from this one only in a header
+comment. Since then one property of the checker `hc_chk_push` was
+dropped, the hc_ftq and hc_upd testbenches draw from one shared
+generator function with the same sequences, a lint waiver was removed,
+and `dv/run_tests.sh`, `scripts/coverage.py`, the sign-off scripts and
+the documents were edited. The same command without `taskset`, on all
+eight cores with the layouts paused, took 17 minutes (`make mutants`
+7 minutes 27 seconds) with the same results, on a tree that differs from
+this one only in documents and a comment. ccache was already installed
+there, so `.ci/run` skipped its apt step.
 
 Sign-off runs outside CI and takes hours:
 
@@ -216,8 +223,12 @@ the machine with two layouts and the two-core CI run.
 
 The flow maps each large module on its own (`SYNTH_HIERARCHICAL = 1` in
 `syn/config.mk`). Over the flattened design, ABC took nearly all of a
-three-hour run. Both settings were run on the RTL of the previous tree,
-which lacks the registered training valid of this one:
+three-hour run. Both settings were synthesized by the flow of
+`make synth` on the RTL of the previous tree, which lacks the registered
+training valid of this one. The flattened run used that tree's
+`syn/config.mk`, which did not set `SYNTH_HIERARCHICAL` yet. Now it needs
+`SYNTH_HIERARCHICAL = 0` edited into `syn/config.mk` by hand, so no make
+target repeats it. The logs of both runs are not kept.
 
 | Setting | Standard cells | Buffers added | Area (um²) | Worst setup slack | Run time |
 |---|---|---|---|---|---|
@@ -434,22 +445,26 @@ a weakness that a test, review or probe found, with its reason.
 
 1. Target 2 is missed on `lzpack` (ratio 1.118) and `hashprobe` (1.053),
    tests `mpki_lzpack` and `mpki_hashprobe`, both listed as known
-   failures. This is after two attempts. The first release gave 1.10 and
-   1.036 (hashprobe passed on its own seed but ranged from 1.033 to 1.077
-   over seeds 1 to 4). The second attempt added the BTB window-loop rule
-   and the allocation exception for a right new provider (specification,
-   BTB update and Training), which brought ackermann from 1.145 to 1.063
-   and made `provider_t2` pass, but left these two traces where they
-   were. A timed copy of the reference run, which reproduces the
-   design's MPKI within 2%, puts 87 to 96% of both gaps on BTB slot
+   failures. This is after two attempts. Before the BTB window-loop rule
+   the same tests gave 1.10 and 1.036, and hashprobe, which passed on its
+   own seed, ranged from 1.033 to 1.077 over seeds 1 to 4 in a sweep run
+   by hand. The second attempt added the BTB window-loop rule and the
+   allocation exception for a right new provider (specification, BTB
+   update and Training), which brought ackermann (`mpki_ackermann`) from
+   1.145 to 1.063 and made `provider_t2` pass, but left these two traces
+   where they were. The split of the gaps below was measured once on an
+   earlier tree, with a timed copy of the reference run that is not in
+   the tree and that no make target repeats. That copy reproduced the
+   design's MPKI within 2% and put 87 to 96% of both gaps on BTB slot
    insertion at retire. A window with three branches keeps two of them,
    and after a replacement the next loop iteration is predicted two or
    three cycles after the flush, before the retired re-insertion reaches
-   the BTB. Delayed tagged and bimodal training costs 12 to 42
-   mispredictions of the 270 to 300 on lzpack. In the same copy a
-   per-thread overlay that lets lookups see a flushed taken branch
-   before its write lands brings every judged ratio to 1.021 or less,
-   but raises the suite MPKI by 6.7% (calls and editdist lose what the
+   the BTB. In that copy, delayed tagged and bimodal training cost 12 to
+   42 mispredictions of the 270 to 300 on lzpack. The lzpack gap is now
+   324 mispredictions (3,077 against 2,753 in `mpki_lzpack`). In the same
+   copy a per-thread overlay that lets lookups see a flushed taken branch
+   before its write lands brought every judged ratio to 1.021 or less,
+   but raised the suite MPKI by 6.7% (calls and editdist lose what the
    delay gives them), so it was not built.
 2. `ackermann` reaches 1.063 against the immediate-update model, above
    the 5% of target 2, but its reference run now mispredicts 1,680 times,
@@ -462,12 +477,14 @@ a weakness that a test, review or probe found, with its reason.
    hot windows hold four and three branches, two of which keep replacing
    each other in one slot. The immediate-update model writes each
    replacement before the next block is predicted, so it misses both on
-   every pass (all 2,532 conditionals of calls that it sees, 5,704 of the
-   6,078 mispredictions of editdist). The design predicts the next block
+   every pass. It mispredicts all 2,532 conditionals of calls that it
+   sees (`mpki_calls`), and an earlier run, whose log is not kept,
+   counted 5,704 of the 6,078 mispredictions of editdist
+   (`mpki_editdist`) as such misses. The design predicts the next block
    before the write lands, which hides half of them.
-4. Target 2 on `hashprobe` and `lzpack` moves by up to 4% between seeds
-   (`doc/verification.rst`), more than the 2% measured on the first four
-   traces.
+4. Target 2 on `hashprobe` moves by up to 4% between seeds
+   (`doc/verification.rst`), about twice the spread of 2.1% or less
+   measured on the other traces with over 2,000 mispredictions.
 5. Test `sweep_wait` reaches the case of design review S15 only once.
    In its 19 sweeps one sweep row waited both for reads and for a
    buffered write of its table. One thread in a one-window loop trains
@@ -494,8 +511,9 @@ a weakness that a test, review or probe found, with its reason.
    arrays, `rows` of hc_tage_pred and `train_snap_u2` of hc_upd_tage),
    and the narrower wires through which those modules read them are
    measured instead.
-10. A search for the bound signal names of hc_upd_wbuf showed the writer
-    of the wait checker a few of its wire declarations, and the change of
+10. The wait checker of hc_upd_wbuf is not wholly independent of its RTL.
+    A few wire declarations of the unit were known from a search for its
+    bound signal names when the checker was written, and the change of
     `hc_chk_wbuf` for the shared tagged port was written with that RTL at
     hand. Every other checker, the model, the top-level testbench and the
     four unit testbenches were written without reading the RTL they check.
@@ -521,3 +539,24 @@ a weakness that a test, review or probe found, with its reason.
     Verilator simulates two states, and the gate-level testbench holds
     idle payloads at their last known values. So no test drives unknown
     values on an idle payload of the netlist.
+15. No timing with wires covers the paths between units. `make synth`
+    times the full-size design at the slow corner for setup only, with
+    ideal wires and an ideal clock, and the unit layouts check a path
+    that crosses units only as two halves against the port budgets of
+    `syn/pnr.sdc`. The top level is too large to lay out on this machine,
+    so there is no routed top-level timing and no top-level hold check.
+16. Toggle coverage is gated only for the modules that are mostly
+    continuous logic. The other modules, whose lines and branches are all
+    covered, were not analysed for toggles (lowest hc_regs at 64.2%, then
+    hc_upd_recent at 82.7%, hc_upd_age at 89.1% and hc_upd at 89.4%). The
+    top-level test `window_loop` reaches neither exclusion of the BTB
+    window-loop rule, because its program holds only conditional
+    branches, so only the hc_upd unit testbench checks them (its
+    `window_loop` test and random runs).
+17. The mutant table departs from its rule twice (`doc/mutants.rst`). Its
+    first run started three minutes before the table was committed,
+    although the committed table is the drawn file unchanged and every
+    verdict comes from a run after the commit. The test column of M038
+    and M048 was changed after the draw from top-level tests to the
+    testbenches of their units, which also fail on those faults and run
+    in about a minute.
