@@ -31,7 +31,7 @@ ELAB_SCRIPT = read_slang -I$(INCLUDE) -f $(FILELIST) --top $(TOP); \
               check -assert; \
               select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
 
-.PHONY: help lint elab test test-model test-units test-top traces-check ci
+.PHONY: help lint elab test ci
 
 help:
 	@echo "make lint   Verilator -Wall and slang on the default and macro builds"
@@ -129,7 +129,8 @@ ci:
 	$(MAKE) mutants
 
 # Synthesis
-# Needs FLOW_HOME pointing at the OpenROAD flow scripts, and takes minutes.
+# Needs FLOW_HOME pointing at the OpenROAD flow scripts. Its run time is in
+# the README.
 .PHONY: synth
 synth:
 	$(call require,yosys)
@@ -137,9 +138,9 @@ synth:
 	bash syn/synth.sh
 
 # Gate level and layout
-# Both need FLOW_HOME and take hours. pnr runs the units one after another,
-# each with its own work folder under build/pnr, and HC_UNITS picks a subset.
-# NUM_CORES sets the threads of each OpenROAD step.
+# Both need FLOW_HOME, and pnr takes hours. It runs the units one after
+# another, each with its own work folder under build/pnr, and HC_UNITS picks a
+# subset. NUM_CORES sets the threads of each OpenROAD step.
 .PHONY: gates pnr
 gates:
 	$(call require,yosys)

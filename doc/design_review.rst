@@ -6,10 +6,11 @@ requirements and the plan. Each finding below was shown with a concrete
 case, and the plan was changed before the RTL was written. A second
 reading of the plan against the requirements added S1 and S2, and a
 review of the first specification by a reviewer who had not written it
-added S3 to S10. A code review of the first release added S11 to S13,
-and a review of the tagged-table specification by a reviewer who had
-not written it added S14 to S16. Measurements of target 2 in the
-second release added S17 and S18. The last column names the test or run that covers the case.
+added S3 to S10. A code review of the design before the tagged tables
+added S11 to S13, and a review of the tagged-table specification by a
+reviewer who had not written it added S14 to S16. Measurements of
+target 2 with the tagged tables added S17 and S18. The last column names
+the test or run that covers the case.
 Test names are those of ``dv/run_tests.sh``.
 
 .. list-table::
@@ -207,7 +208,7 @@ Test names are those of ``dv/run_tests.sh``.
        training from its snapshot, sets the bit again, and the recent-row
        record can differ from the RAM.
      - Medium
-     - None in this release. The specification states the outcome and
+     - None. The specification states the outcome and
        the model follows it, so the design and the model agree. Useful
        bits only steer replacement, and the next sweep clears the bit.
      - Every test with aging runs bit-exact against the model.

@@ -11,8 +11,8 @@ bug. It only ever exists in a copy under ``build/mutants``.
 Drawing mutants
 ---------------
 
-A unit's share is drawn once its own tests pass, and it joins CI in the
-same landing. For example::
+A unit's share is drawn once its own tests pass, and it joins CI together
+with those tests. For example::
 
    scripts/mutants.py draw --unit rtl/core/hc_ftq.v --count 8 --control 4
 
@@ -357,8 +357,9 @@ four rows of 280 to 322 s (M029, M031, M041 and M045). M029 changes the
 model's class header, so every file is compiled again, and the other three
 have not been looked into. Rebuilding the testbench for M044 alone took
 39 s instead of 242 s, and 101 of its 103 compiles came from the cache.
-A proof with its refuting run takes a few seconds to two minutes on top
-of the row's test.
+These runs were made on earlier trees, and their logs are not kept. A
+proof with its refuting run takes a few seconds to two minutes on top of
+the row's test.
 
 =============  =====
 Verdict        Rows

@@ -1,4 +1,4 @@
-/* Shared helpers for the trace workloads */
+/* Common routines for the trace workloads */
 #ifndef WORKLOAD_H
 #define WORKLOAD_H
 
