@@ -106,14 +106,14 @@ waived. `make mutants` took 36 minutes of it. The other six cores of the
 machine were busy with a synthesis and two layouts during that run. It
 ran on an earlier tree whose RTL differs from this one only in a header
 comment. Since then one property of the checker `hc_chk_push` was
-dropped, the hc_ftq and hc_upd testbenches draw from one shared
-generator function with the same sequences, a lint waiver was removed,
-and `dv/run_tests.sh`, `scripts/coverage.py`, the sign-off scripts and
-the documents were edited. The same command without `taskset`, on all
-eight cores with the layouts paused, took 17 minutes (`make mutants`
-7 minutes 27 seconds) with the same results, on a tree that differs from
-this one only in documents and a comment. ccache was already installed
-there, so `.ci/run` skipped its apt step.
+dropped and a lint waiver removed. The random generators of the hc_ftq
+and hc_upd testbenches now share one step function per testbench, with
+the same sequences, and `dv/run_tests.sh`, `scripts/coverage.py`, the
+sign-off scripts and the documents were edited. The same command without
+`taskset`, on all eight cores with the layouts paused, took 17 minutes
+(`make mutants` 7 minutes 27 seconds) with the same results, on a tree
+that differs from this one only in documents and a comment. ccache was
+already installed there, so `.ci/run` skipped its apt step.
 
 Sign-off runs outside CI and takes hours:
 
