@@ -62,7 +62,7 @@ def parse_values(name, lines):
 def parse_path(name, lines):
     text = "\n".join(lines)
     if "No paths found" in text:
-        raise ValueError(f"[path.{name}] has no path, so its patterns match nothing")
+        raise ValueError(f"[path.{name}] reports no path")
     start = re.search(r"^Startpoint:\s+(\S+)", text, re.MULTILINE)
     end = re.search(r"^Endpoint:\s+(\S+)", text, re.MULTILINE)
     slack = re.search(r"^\s*" + NUMBER + r"\s+slack \((MET|VIOLATED)\)", text, re.MULTILINE)
@@ -123,7 +123,18 @@ def main():
     for group, (start, end, slack) in paths.items():
         verdict = "met" if slack >= 0 else "VIOLATED"
         print(f"{group:20s} {slack:9.1f} ps {verdict:8s} {start} -> {end}")
-    return 0
+
+    # Setup timing
+    failures = []
+    if setup["worst_slack_ps"] < 0:
+        failures.append(f"worst setup slack {setup['worst_slack_ps']:.1f} ps is negative")
+    if setup["total_negative_slack_ps"] != 0:
+        failures.append(f"total negative slack is {setup['total_negative_slack_ps']:.1f} ps")
+    failures += [f"path group {group} has {slack:.1f} ps of slack" for group, (_, _, slack) in paths.items()
+                 if slack < 0]
+    for failure in failures:
+        print(f"FAIL {failure}")
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":
