@@ -4,7 +4,7 @@
 import re
 import sys
 
-from check_report import split_sections
+from check_report import parse_path, split_sections
 
 NUMBER = r"(-?\d+(?:\.\d+)?(?:e[+-]?\d+)?)"
 CORNERS = ["WC", "BC"]
@@ -72,13 +72,17 @@ def check(report_path, drc_path):
         for delay in ["max", "min"]:
             if f"path.{corner}.{delay}" not in sections:
                 raise ValueError(f"section [path.{corner}.{delay}] is missing")
+            parse_path(f"{corner}.{delay}", sections[f"path.{corner}.{delay}"])
 
     figures["drc"] = count_drc(drc_path)
 
     failures = []
     routing = figures["routing"]
-    if routing["unrouted_nets"] > 0 or routing["design_is_routed"] != 1:
+    if routing["unrouted_nets"] > 0:
         failures.append(f"{int(routing['unrouted_nets'])} unrouted nets")
+    if routing["design_is_routed"] != 1:
+        failures.append(f"the router does not report the design as routed (design_is_routed "
+                        f"{routing['design_is_routed']:g})")
     if figures["drc"] > 0:
         failures.append(f"{figures['drc']} router DRC violations")
     for corner in CORNERS:
