@@ -14,7 +14,7 @@ export TMPDIR=/tmp
 
 # Netlist
 # The netlist is the one make synth times, and the flow only rebuilds it when
-# a source changed. HC_NETLIST names a netlist that was synthesized
+# a source or setting changed. HC_NETLIST names a netlist that was synthesized
 # elsewhere from the same RTL and skips the flow.
 if [ -n "${HC_NETLIST:-}" ]; then
   netlist=$HC_NETLIST
@@ -23,6 +23,8 @@ if [ -n "${HC_NETLIST:-}" ]; then
     exit 1
   fi
 else
+  source "$repo/syn/work_folder.sh"
+  flow_work "$build" "$repo/syn/config.mk"
   make -C "$FLOW_HOME" DESIGN_CONFIG="$repo/syn/config.mk" WORK_HOME="$build" synth
   netlist=$build/results/asap7/hc_bpu_top/base/1_2_yosys.v
 fi

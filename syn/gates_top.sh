@@ -28,6 +28,8 @@ elif [ -z "$source" ]; then
   for tool in yosys openroad; do
     command -v $tool >/dev/null || { echo "gates-top: $tool is not on PATH" >&2; exit 1; }
   done
+  source "$repo/syn/work_folder.sh"
+  flow_work "$repo/build/syn" "$repo/syn/config.mk"
   make -C "$FLOW_HOME" DESIGN_CONFIG="$repo/syn/config.mk" WORK_HOME="$repo/build/syn" synth
   source=$repo/build/syn/results/asap7/hc_bpu_top/base/1_2_yosys.v
 fi

@@ -15,6 +15,7 @@ export TMPDIR=/tmp
 mkdir -p "$repo/build/pnr"
 : >"$summary"
 failed=0
+source "$repo/syn/work_folder.sh"
 
 # One unit after another, because the larger ones need most of the memory
 for unit in $units; do
@@ -25,7 +26,8 @@ for unit in $units; do
 
   # A stale report must never pass the check
   rm -f "$report"
-  if "${flow[@]}" finish >"$work.log" 2>&1 &&
+  if flow_work "$work" "$repo/syn/pnr.mk" HC_UNIT="$unit" >"$work.log" 2>&1 &&
+    "${flow[@]}" finish >>"$work.log" 2>&1 &&
     HC_PNR_REPORT=$report "${flow[@]}" run RUN_SCRIPT="$repo/syn/pnr_report.tcl" \
       RUN_LOG_NAME_STEM=pnr_report >>"$work.log" 2>&1; then
     result=$(python3 "$repo/syn/check_pnr.py" "$report" \

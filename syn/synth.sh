@@ -16,7 +16,8 @@ export TMPDIR=/tmp
 
 flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$repo/syn/config.mk" WORK_HOME="$build")
 
-mkdir -p "$build"
+source "$repo/syn/work_folder.sh"
+flow_work "$build" "$repo/syn/config.mk"
 "${flow[@]}" synth
 
 # A stale report must never pass the check

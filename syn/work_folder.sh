@@ -1,0 +1,40 @@
+# Work folders of the OpenROAD flow, sourced by the scripts that run it
+
+# The flow's make rules follow the RTL files and the clock period only, so a
+# rerun after an edit of the configuration, the rest of the SDC, the file list
+# or an include file would reuse the old netlist or layout. A work folder
+# therefore keeps a stamp of what it was built from and is cleared when the
+# stamp differs or is missing. The stamp is a digest of every make variable
+# that the configuration sets for this run (NAME=VALUE arguments are passed to
+# make and added), and of the SDC, the file list and the include files.
+# usage: flow_work FOLDER CONFIG [NAME=VALUE...]
+flow_work() {
+  local folder=$1 config=$2 stamp
+  shift 2
+  stamp=$(flow_stamp "$config" "$@") || return 1
+  if [ -d "$folder" ] && [ "$(cat "$folder/config.stamp" 2>/dev/null)" != "$stamp" ]; then
+    echo "clearing $folder, which was built with other settings or has no stamp"
+    rm -rf -- "$folder"
+  fi
+  mkdir -p "$folder" && echo "$stamp" >"$folder/config.stamp"
+}
+
+flow_stamp() {
+  local config=$1 listing contents files=()
+  shift
+
+  # Variables of the configuration files, unexpanded, so that only the branch
+  # of an ifeq that this run takes counts. Make's own variables hold the
+  # working folder and a temporary file name, so they stay out.
+  local rule='stamp: ; $(foreach name,$(sort $(filter-out .DEFAULT_GOAL CURDIR MAKEFILE_LIST MAKEFLAGS SHELL,$(.VARIABLES))),$(if $(filter file,$(origin $(name))),$(info $(name) = $(value $(name)))))$(info files $(SDC_FILE) $(HC_FILE_LIST) $(wildcard $(addsuffix /*,$(VERILOG_INCLUDE_DIRS))))'
+  listing=$(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -s --no-print-directory -f "$config" -f - "$@" stamp <<<"$rule") ||
+    { echo "flow_work: make could not read $config" >&2; return 1; }
+
+  read -r -a files <<<"$(sed -n 's/^files //p' <<<"$listing")"
+  if [ ${#files[@]} -lt 2 ]; then
+    echo "flow_work: $config names no SDC or file list" >&2
+    return 1
+  fi
+  contents=$(cat -- "${files[@]}") || return 1
+  printf '%s\n' "$@" "$listing" "$contents" | sha256sum | cut -d ' ' -f 1
+}
