@@ -99,8 +99,11 @@ an absolute path would differ in every copy.
 ==============  ==============================================================
 Verdict         Meaning
 ==============  ==============================================================
-killed          The test exited with an error. A cycle watchdog in the testbench
-                counts, because it fails the test.
+killed          The test exited with an error that its own checks reported. A
+                cycle watchdog in the testbench counts, because it fails the
+                test.
+error           The test did not reach a verdict: a process died by a signal,
+                a tool was not found, or the name filter selected no test.
 equivalent      The test passed, the row is marked equivalent and its proof
                 passed (see below).
 waived          The test passed and the row carries a written waiver.

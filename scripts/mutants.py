@@ -26,6 +26,12 @@ PASSING = ("killed", "equivalent", "waived")
 UNIT_TESTS = {"hc_ftq": "dv/unit/ftq/run.sh", "hc_upd": "dv/unit/upd/run.sh", "hc_ghr": "dv/unit/ghr/run.sh"}
 TOP_COMMAND = re.compile(r"^dv/run_tests\.sh '([\w|]+)'$")
 
+# Output of a test run that stopped for a reason other than the fault: a
+# missing tool, a death by signal (the test scripts print one for their
+# simulations), a compiler killed for memory, or a filter that selects no test
+RUN_ERROR = re.compile(r"command not found|: not found$|^[\w./-]+ not found$|killed by signal \d+"
+                       r"|Killed signal terminated program|no test name matches", re.M)
+
 # Drawing
 DECLARATION = re.compile(
     r"^\s*((module|endmodule|input|output|inout|wire|reg|integer|genvar|localparam|parameter"
@@ -358,20 +364,43 @@ def baseline(commands, units, timeout, name):
     return passing
 
 
+def run_error(status, output):
+    """Why a failed test run says nothing about the fault, or None when its failure is the test's own.
+
+    A shell gives 128 + N for a command that died by signal N, and Python a
+    negative status when the shell itself did.
+    """
+    if not isinstance(status, int) or status == 0:
+        return None
+    if status < 0:
+        return f"killed by signal {-status}"
+    if status > 128:
+        return f"killed by signal {status - 128}"
+    if status == 127:
+        return "command not found"
+    lines = [text.strip() for text in output.splitlines() if RUN_ERROR.search(text)]
+    return lines[0] if lines else None
+
+
 def judge(row, number, timeout):
     tree = copy_tree(row["id"])
     path = os.path.join(tree, row["file"])
     mutate(path, path, number, row["new"])
     started = time.time()
     output, status = lint(tree, row["file"])
-    if status != 0:
+    if run_error(status, output):
+        verdict, note = "error", f"the lint run did not finish: {run_error(status, output)}"
+    elif status != 0:
         verdict, note = "no-build", "lint error"
     else:
         output, status = run(row["test"], tree, timeout, TEST_ENVIRONMENT)
         mentioned = re.search(rf"%(Error|Warning)[-\w]*: \S*{re.escape(os.path.basename(row['file']))}:{number}:",
                               output)
+        error = run_error(status, output)
         if status == "timeout":
             verdict, note = "timeout", f"over {timeout} s, not a kill"
+        elif error:
+            verdict, note = "error", f"the test did not run to a verdict: {error}"
         elif status != 0 and mentioned:
             verdict, note = "no-build", "the test build rejected the mutated line"
         elif status != 0 and re.search(r"^build failed", output, re.M):

@@ -53,6 +53,7 @@ run_test() {
   else
     failed=$((failed + 1))
     echo "FAIL $name (log $log)"
+    [ $status -gt 128 ] && echo "$name killed by signal $((status - 128))"
     grep -m 10 "ERROR\|Assertion\|%Error" "$log"
   fi
 }

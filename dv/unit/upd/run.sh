@@ -52,6 +52,7 @@ run() {
     passed=$((passed + 1))
   else
     echo "FAIL $name (see $log)"
+    [ $status -gt 128 ] && echo "$name killed by signal $((status - 128))"
     grep -m 5 "ERROR\|Assertion\|%Error" "$log"
     failed=$((failed + 1))
   fi

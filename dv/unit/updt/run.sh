@@ -51,6 +51,7 @@ run() {
     passed=$((passed + 1))
   else
     echo "FAIL $name (see $log)"
+    [ $status -gt 128 ] && echo "$name killed by signal $((status - 128))"
     grep -m 5 "ERROR\|%Error" "$log"
     failed=$((failed + 1))
   fi
