@@ -869,11 +869,12 @@ directions. The other modules are listed with their figures only.
 ``make coverage`` fails when line or branch coverage of ``rtl/`` is below
 90%, when toggle coverage of any gated module is below 90% of its points
 that are not excluded, when a cover point stays at zero over the whole
-suite, or when a step could not run. A failed test, a test without a data
-file, a failed merge, a data file without RTL points, a record of the
-merged file that does not parse, a gated module without toggle points, a
-missing exclusion list or an exclusion that matches no point all count as
-steps that could not run.
+suite or is declared by a ``require()`` call in ``dv/tb/tb_top.sv`` and
+printed by no test, or when a step could not run. A failed test, a test
+without a data file, a failed merge, a data file without RTL points, a
+record of the merged file that does not parse, a gated module without
+toggle points, a missing exclusion list or an exclusion that matches no
+point all count as steps that could not run.
 
 Cover points
 ~~~~~~~~~~~~

@@ -17,6 +17,7 @@ MANIFEST = os.path.join(BUILD, "manifest.txt")
 MERGED = os.path.join(BUILD, "merged.dat")
 REPORT = os.path.join(BUILD, "report.txt")
 EXCLUSIONS = os.path.join(ROOT, "dv", "tb", "toggle_exclusions.txt")
+TESTBENCH = os.path.join(ROOT, "dv", "tb", "tb_top.sv")
 TARGET = 90.0
 
 # Units whose logic is mostly continuous assignments, so only toggle coverage sees it
@@ -25,6 +26,7 @@ TOGGLE_MODULES = ["hc_tage_pred", "hc_tage_hash", "hc_ghr_fold_push", "hc_ghr_fo
 
 KEY_FIELD = re.compile(r"\x01(\w+)\x02([^\x01]*)")
 COVER_LINE = re.compile(r"^cover (\w+) (-?\d+)$")
+REQUIRE_CALL = re.compile(r"\brequire\s*\(\s*(?:\"(\w+)\"|\$sformatf\(\s*\"([\w%]+)\")")
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 TOGGLE_NAME = re.compile(r"^(.*?)(?:\[(\d+)\])?:(0->1|1->0)$")
 
@@ -88,6 +90,31 @@ def cover_points(logs):
                     entry[1] += count > 0
                     entry[2] = max(entry[2], count)
     return totals
+
+
+def planned_cover_points(problems):
+    """The cover points that the testbench declares, as the require() calls of tb_top.sv.
+
+    A name built with $sformatf, such as need_provider%0d, stands for every
+    point it can print and is met by any one of them.
+    """
+    names = []
+    if not os.path.exists(TESTBENCH):
+        problems.append(f"{os.path.relpath(TESTBENCH, ROOT)} is missing, so the planned cover points are unknown")
+        return names
+    for number, text in enumerate(open(TESTBENCH), 1):
+        code = text.split("//", 1)[0]
+        if not re.search(r"\brequire\s*\(", code) or re.search(r"\bfunction\b", code):
+            continue
+        call = REQUIRE_CALL.search(code)
+        if not call:
+            problems.append(f"cannot read the cover point of the require() call on line {number} of tb_top.sv")
+            continue
+        literal, formatted = call.groups()
+        names.append((literal or formatted, literal or re.sub(r"%0?d", r"\\d+", formatted)))
+    if not names:
+        problems.append("tb_top.sv declares no cover point")
+    return names
 
 
 def module_of(name):
@@ -368,6 +395,9 @@ def main():
             problems.append(f"cover point {name} was never reached")
     if not covers:
         problems.append("no cover point lines in the test logs")
+    for planned, pattern in planned_cover_points(problems):
+        if not any(re.fullmatch(pattern, name) for name in covers):
+            problems.append(f"planned cover point {planned} is absent from every test log")
 
     elapsed = time.time() - started
     report += ["", f"{len(data)} tests of {origin} merged in {elapsed:.0f} s"]
