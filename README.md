@@ -112,7 +112,7 @@ Sign-off runs outside CI and takes hours:
 
 | Target | What it does |
 |---|---|
-| `make synth` | synthesis of the full-size design with the OpenROAD flow scripts in `$FLOW_HOME`, and slow-corner timing before placement |
+| `make synth` | synthesis of the full-size design with the OpenROAD flow scripts in `$FLOW_HOME`, and slow-corner timing before placement, failing on negative setup slack |
 | `make gates` | the netlist of `make synth` from unknown state in Icarus, with traffic on all four threads (`HC_NETLIST` names another netlist) |
 | `make gates-top` | two top-level tests with the netlist of `make synth` beside the RTL in Verilator, every output compared in every cycle (`HC_NETLIST` names another netlist) |
 | `make pnr` | `make gates`, then place and route of every unit (`HC_UNITS` picks a subset, `NUM_CORES` sets the threads of each step) |
