@@ -199,6 +199,7 @@ run_test() {
     printf "PASS %-22s seed %-3s %s\n" "$name" "$seed" "$extra" >"$logs/$name.result"
   else
     reason=$(grep -m 1 -E "^FAIL |%Error|Assertion" "$log")
+    [ $status -gt 128 ] && reason="killed by signal $((status - 128)), see $log"
     printf "FAIL %-22s seed %-3s %s\n" "$name" "$seed" "${reason:-exit status $status, see $log}" \
       >"$logs/$name.result"
   fi
@@ -245,6 +246,12 @@ first_failure() {
 }
 
 # Selection
+echo | grep -q -E -e "$filter" 2>/dev/null
+if [ $? -eq 2 ]; then
+  echo "dv/run_tests.sh: '$filter' is not a valid grep -E pattern"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 selected=()
 for entry in "${tests[@]}"; do
   echo "${entry%%|*}" | grep -q -E "$filter" && selected+=("$entry")
@@ -256,6 +263,11 @@ for entry in "${selected[@]}"; do
   names+=("${entry%%|*}")
 done
 [ $suite = 1 ] && names+=(mpki_suite)
+if [ ${#names[@]} -eq 0 ]; then
+  echo "dv/run_tests.sh: no test name matches '$filter'"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 
 # Run manifest
 # Everything that the build or a verdict reads is hashed, so that make coverage can tell
