@@ -225,11 +225,18 @@ suite_mpki() {
     exit !(mpki <= 1.05 * ref) }'
 }
 
-# Known failures: a failing test listed there is reported with its reason and
-# does not fail the run. A listed test that passes is reported too.
+# Known failures
+# A listed test counts as a known failure only when its FAIL line matches the
+# pattern listed with it. Any other failure of it fails the run, and so does a
+# pass, so that the list is kept current.
 known_list=$root/dv/tests/known_failures.txt
-known_reason() {
-  [ -f "$known_list" ] && awk -v n="$1" '$1 == n { $1 = ""; sub(/^ /, ""); print; exit }' "$known_list"
+known_field() {
+  [ -f "$known_list" ] && awk -F '\t' -v n="$1" -v f="$2" '!/^#/ && $1 == n { print $f; exit }' "$known_list"
+}
+known_failure() {
+  local pattern
+  pattern=$(known_field "$1" 2)
+  [ -n "$pattern" ] && grep -q "^FAIL" "$logs/$1.result" 2>/dev/null && grep -q -E -e "$pattern" "$logs/$1.result"
 }
 
 # A mutant is judged by its first failure, so with STOP_AT_FAIL=1 no test starts
@@ -237,7 +244,7 @@ known_reason() {
 first_failure() {
   local name
   for name in "${launched[@]}"; do
-    if grep -q "^FAIL" "$logs/$name.result" 2>/dev/null && [ -z "$(known_reason "$name")" ]; then
+    if grep -q "^FAIL" "$logs/$name.result" 2>/dev/null && ! known_failure "$name"; then
       echo "$name"
       return 0
     fi
@@ -267,6 +274,22 @@ if [ ${#names[@]} -eq 0 ]; then
   echo "dv/run_tests.sh: no test name matches '$filter'"
   echo "0 passed, 1 failed"
   exit 1
+fi
+
+# Every line of the known-failure list must name a test, a valid pattern and a reason
+all_names=" mpki_suite ${tests[*]%%|*} "
+if [ -f "$known_list" ]; then
+  while IFS=$'\t' read -r name pattern reason extra; do
+    [[ -z $name || $name == \#* ]] && continue
+    echo | grep -q -E -e "$pattern" 2>/dev/null
+    grep_status=$?
+    if [ -z "$pattern" ] || [ -z "$reason" ] || [ -n "$extra" ] || [ $grep_status -eq 2 ] ||
+        [[ $all_names != *" $name "* ]]; then
+      echo "dv/run_tests.sh: bad line for '$name' in $known_list"
+      echo "0 passed, 1 failed"
+      exit 1
+    fi
+  done <"$known_list"
 fi
 
 # Run manifest
@@ -384,24 +407,27 @@ known=0
 not_run=0
 for entry in "${selected[@]}"; do
   name=${entry%%|*}
-  reason=$(known_reason "$name")
+  reason=$(known_field "$name" 3)
   if [ -n "$stopped" ] && [ ! -f "$logs/$name.result" ]; then
     printf "SKIP %-22s not run after %s failed\n" "$name" "$stopped"
     not_run=$((not_run + 1))
-  elif [ -f "$logs/$name.result" ] && grep -q "^PASS" "$logs/$name.result"; then
-    cat "$logs/$name.result"
-    [ -n "$reason" ] && printf "     %-22s listed as a known failure but passed\n" "$name"
-    passed=$((passed + 1))
-  elif [ -n "$reason" ]; then
-    [ -f "$logs/$name.result" ] && sed 's/^FAIL/KNOWN/' "$logs/$name.result" || printf "KNOWN %-22s no result\n" "$name"
+  elif [ -n "$reason" ] && known_failure "$name"; then
+    sed 's/^FAIL/KNOWN/' "$logs/$name.result"
     printf "     %-22s known issue: %s\n" "$name" "$reason"
     known=$((known + 1))
+  elif [ -n "$reason" ] && grep -q "^PASS" "$logs/$name.result" 2>/dev/null; then
+    printf "FAIL %-22s passed, but is listed in %s\n" "$name" "${known_list#"$root"/}"
+    failed=$((failed + 1))
+  elif [ -f "$logs/$name.result" ] && grep -q "^PASS" "$logs/$name.result"; then
+    cat "$logs/$name.result"
+    passed=$((passed + 1))
   else
     if [ -f "$logs/$name.result" ]; then
       cat "$logs/$name.result"
     else
       printf "FAIL %-22s no result\n" "$name"
     fi
+    [ -n "$reason" ] && printf "     %-22s listed as a known failure, but this is not the listed failure\n" "$name"
     failed=$((failed + 1))
   fi
 done

@@ -238,7 +238,7 @@ def known_failures():
     if not os.path.exists(known_list):
         return set()
     with open(known_list) as handle:
-        return {line.split()[0] for line in handle if line.strip()}
+        return {line.split("\t")[0] for line in handle if line.strip() and not line.startswith("#")}
 
 
 def run_problems(known):

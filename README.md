@@ -117,9 +117,11 @@ Sign-off runs outside CI and takes hours:
 | `make gates-top` | two top-level tests with the netlist of `make synth` beside the RTL in Verilator, every output compared in every cycle (`HC_NETLIST` names another netlist) |
 | `make pnr` | `make gates`, then place and route of every unit (`HC_UNITS` picks a subset, `NUM_CORES` sets the threads of each step) |
 
-A test that fails and is listed in `dv/tests/known_failures.txt` is
-reported as a known failure with its reason and does not fail the run.
-Every listed test is also in Known issues below.
+A test that is listed in `dv/tests/known_failures.txt` and fails with the
+message that the list gives for it is reported as a known failure with its
+reason and does not fail the run. Any other failure of a listed test fails
+the run, and so does a pass, until the test is taken off the list. Every
+listed test is also in Known issues below.
 
 Tools: Verilator 5.052, Yosys with slang, slang, SymbiYosys with yices and
 bitwuzla, Icarus Verilog 13, the OpenROAD flow scripts, g++ and Python 3,
