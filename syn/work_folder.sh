@@ -1,12 +1,10 @@
-# Work folders of the OpenROAD flow, sourced by the scripts that run it
+# Work folders of the OpenROAD flow
 
-# The flow's make rules follow the RTL files and the clock period only, so a
-# rerun after an edit of the configuration, the rest of the SDC, the file list
-# or an include file would reuse the old netlist or layout. A work folder
-# therefore keeps a stamp of what it was built from and is cleared when the
-# stamp differs or is missing. The stamp is a digest of every make variable
-# that the configuration sets for this run (NAME=VALUE arguments are passed to
-# make and added), and of the SDC, the file list and the include files.
+# The flow's make rules follow only the RTL files and the clock period, so an
+# edit of the configuration, the rest of the SDC, the file list or an include
+# file would leave the old netlist or layout in place. Each work folder keeps
+# a stamp of the settings it was built with and is cleared when the stamp
+# differs or is missing.
 # usage: flow_work FOLDER CONFIG [NAME=VALUE...]
 flow_work() {
   local folder=$1 config=$2 stamp
@@ -23,9 +21,11 @@ flow_stamp() {
   local config=$1 listing contents files=()
   shift
 
-  # Variables of the configuration files, unexpanded, so that only the branch
-  # of an ifeq that this run takes counts. Make's own variables hold the
-  # working folder and a temporary file name, so they stay out.
+  # The stamp covers every variable that the configuration files set, with the
+  # NAME=VALUE arguments, and the SDC, file list and include files. Values are
+  # taken unexpanded, so that only the branch of an ifeq that this run takes
+  # counts. Make's own variables hold the working folder and a temporary file
+  # name, so they stay out.
   local rule='stamp: ; $(foreach name,$(sort $(filter-out .DEFAULT_GOAL CURDIR MAKEFILE_LIST MAKEFLAGS SHELL,$(.VARIABLES))),$(if $(filter file,$(origin $(name))),$(info $(name) = $(value $(name)))))$(info files $(SDC_FILE) $(HC_FILE_LIST) $(wildcard $(addsuffix /*,$(VERILOG_INCLUDE_DIRS))))'
   listing=$(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -s --no-print-directory -f "$config" -f - "$@" stamp <<<"$rule") ||
     { echo "flow_work: make could not read $config" >&2; return 1; }
