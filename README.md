@@ -28,9 +28,9 @@ whole trace suite but missed on two traces (Known issue 1). Of the
 sign-off runs, `make synth` gives positive slack on every path of the
 full-size design, `make gates` passes on its netlist from unknown state,
 and `make gates-top` passes with every output of the netlist equal to the
-RTL's in every cycle. Seven of the eight units pass layout at the sizes
-of `syn/pnr.mk`, and hc_ftq has not been laid out at its size, so
-`make pnr` has not passed as a whole (Known issue 6).
+RTL's in every cycle. Every one of the eight units passes layout at the
+sizes of `syn/pnr.mk`, each in its own run, and five of them are laid out
+smaller than their full size (Known issue 6).
 
 ## Features
 
@@ -390,7 +390,7 @@ the named port widths, which elaborate to the same design.
 | hc_ghr | 128-bit history | 22,662 | 0 | 2,868, 0, 9,632 | +846.6 | +42.7 | +1,310.8 | +24.3 | 0 | 108 min, 4 threads (17 min of it paused) | pass, first attempt |
 | hc_ras | 4 entries per thread | 12,734 | 0 | 1,582, 0, 5,279 | +1,120.2 | +53.6 | +1,486.0 | +38.8 | 0 | 140 min, 2 threads (17 min of it paused) | pass, first attempt |
 | hc_upd | full | 31,925 | 0 | 4,610, 0, 14,775 | +249.2 | +58.1 | +1,387.4 | +36.7 | 0 | 75 min, 6 threads | pass, first attempt |
-| hc_ftq | 40 entries | | 13 | | | | | | | | not run at this size (Known issue 6) |
+| hc_ftq | 40 entries | 29,554 | 13 | 3,908, 3,043, 16,337 | +1,107.9 | +32.7 | +1,648.1 | +36.9 | 0 | 64 min, 7 threads | pass, first attempt |
 
 The first attempt at hc_tage routed with no violation and positive slack
 at both corners (7,818 cells, WC setup +1,282.3 and hold +25.6, BC setup
@@ -398,7 +398,8 @@ at both corners (7,818 cells, WC setup +1,282.3 and hold +25.6, BC setup
 check, because a 2 um piece of row between the last macro of a row and
 the core edge had no ground strap. The second attempt ends the rows at
 the placement halo. The detailed router peaked at 9.4 GB on hc_ghr, 7.0 GB
-on hc_tage, 5.9 GB on hc_btb, 5.8 GB on hc_ras and 13.5 GB on hc_upd.
+on hc_tage, 5.9 GB on hc_btb, 5.8 GB on hc_ras, 13.5 GB on hc_upd and
+11.8 GB on hc_ftq. hc_ftq ran alone beside single-core test builds.
 
 A path between two units is checked here only as two halves against the
 port budgets, so the unit results do not cover the paths that cross
@@ -494,12 +495,15 @@ a weakness that a test, review or probe found, with its reason.
    writes to the table whose row it reads stay rare, and a run in which
    every oldest packet writes that table is not reached. The `wbuf`
    proof covers the bound for any sequence of requests.
-6. `make pnr` has not passed as a whole. hc_arb, hc_regs, hc_btb,
-   hc_tage, hc_ghr, hc_ras and hc_upd pass at the sizes in the Place and
-   route section, but hc_ftq at 40 entries has not been laid out. Its
-   earlier attempt, at 32 entries and 30% utilization, failed global
-   routing with an overflow on M3 to M5. Its size in `syn/pnr.mk` gives
-   it a core sized from its 13 macros and its standard cells at 40%.
+6. The layouts do not cover the full-size units. hc_btb, hc_tage, hc_ghr,
+   hc_ras and hc_ftq are laid out at the reduced sizes of the Place and
+   route section, because at full size they exceed what a detailed router
+   can hold in 24 GB or finish in a few hours, and their full-size timing
+   is only the wireless figure of `make synth`. Every unit passed in its
+   own run of `syn/pnr.sh`, and `make pnr` has not been run over all
+   eight units in one go. The eight runs in the table took 12 hours of
+   wall time between them. hc_arb and hc_regs were laid out on the
+   previous tree.
 7. A BTB entry holds two branch slots per 32-byte window. Windows with
    more branches (in `calls` and `ackermann`) keep evicting each other's
    slots, which is most of the return mispredictions of ackermann.
