@@ -17,25 +17,34 @@ VERILATOR_LINT = verilator --lint-only -Wall -I$(INCLUDE) lint/verilator.vlt
 # arith-op-mismatch is off because it flags every part-select base of the form
 # index * WIDTH with an integer localparam, which is plain Verilog-2005.
 SLANG_LINT = slang -q -Weverything -Werror -Wno-unused -Wno-arith-op-mismatch \
-             -I$(INCLUDE) --top $(TOP)
+             -I$(INCLUDE)
 
 # Elaboration
 # Yosys keeps the behavioral RAMs as memory cells and never maps them here, so
 # the default build is read as it ships and the whole run takes seconds.
-ELAB_SCRIPT = read_slang -I$(INCLUDE) -f $(FILELIST) --top $(TOP); \
-              hierarchy -check -top $(TOP); \
-              proc; \
+ELAB_CHECKS = proc; \
               check -assert; \
               flatten; \
               opt_clean; \
               check -assert; \
-              select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
+              select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr
+
+# Layout builds
+# pnr.mk lays several units out on their own at reduced sizes. make lint and
+# make elab check each of them as the flow reads it, with the defines and
+# parameters that syn/pnr_params.sh takes from pnr.mk, plus SYNTHESIS, which
+# the flow defines itself. Like the flow, elab blackboxes the macros.
+# slang and the flow skip a -G name that the top does not have, so a misspelt
+# name in pnr.mk would lay out the default size. Verilator stops on one, and
+# that fails lint.
+PNR_BUILDS = bash syn/pnr_params.sh
+MACROS = $(basename $(notdir $(filter %.v,$(shell cat $(MACRO_FILELIST)))))
 
 .PHONY: help lint elab test test-model test-units test-top traces-check ci
 
 help:
-	@echo "make lint   Verilator -Wall and slang on the default and macro builds"
-	@echo "make elab   Yosys elaboration, fails on latches, loops, undriven or multiply driven nets"
+	@echo "make lint   Verilator -Wall and slang on the default and macro builds and on each unit at its layout size"
+	@echo "make elab   Yosys elaboration of the default build and of each unit at its layout size, fails on latches, loops, undriven or multiply driven nets"
 	@echo "make test   model self-test, trace replay, unit testbenches and top-level tests, the last with coverage"
 	@echo "make coverage RTL line, branch and toggle coverage and the cover points of the top-level run, report in build/coverage/report.txt"
 	@echo "make ci     lint, elab, test, coverage, formal and mutants, as run in CI"
@@ -51,12 +60,26 @@ lint: $(FILELIST) $(MACRO_FILELIST)
 	$(call require,slang)
 	$(VERILATOR_LINT) -f $(FILELIST)
 	$(VERILATOR_LINT) +define+HC_ASAP7 -f $(FILELIST) -f $(MACRO_FILELIST)
-	$(SLANG_LINT) -f $(FILELIST)
-	$(SLANG_LINT) -DHC_ASAP7 -f $(FILELIST) -f $(MACRO_FILELIST)
+	$(SLANG_LINT) --top $(TOP) -f $(FILELIST)
+	$(SLANG_LINT) --top $(TOP) -DHC_ASAP7 -f $(FILELIST) -f $(MACRO_FILELIST)
+	@builds=$$($(PNR_BUILDS)) || exit 1; \
+	echo "$$builds" | while read -r unit args; do \
+	  echo "lint: $$unit $$args"; \
+	  $(VERILATOR_LINT) -DSYNTHESIS $$args --top-module $$unit -f $(FILELIST) -f $(MACRO_FILELIST) || exit 1; \
+	  $(SLANG_LINT) -DSYNTHESIS $$args --top $$unit -f $(FILELIST) -f $(MACRO_FILELIST) || exit 1; \
+	done
 
-elab: $(FILELIST)
+elab: $(FILELIST) $(MACRO_FILELIST)
 	$(call require,yosys)
-	TMPDIR=/tmp yosys -q -p '$(ELAB_SCRIPT)'
+	TMPDIR=/tmp yosys -q -p "read_slang -I$(INCLUDE) -f $(FILELIST) --top $(TOP); \
+	  hierarchy -check -top $(TOP); $(ELAB_CHECKS)"
+	@builds=$$($(PNR_BUILDS)) || exit 1; \
+	echo "$$builds" | while read -r unit args; do \
+	  echo "elab: $$unit $$args"; \
+	  TMPDIR=/tmp yosys -q -p "read_slang -I$(INCLUDE) -DSYNTHESIS $$args -f $(FILELIST) -f $(MACRO_FILELIST) \
+	    $(addprefix --blackboxed-module ,$(MACROS)) --top $$unit; \
+	    hierarchy -check -top $$unit; $(ELAB_CHECKS)" || exit 1; \
+	done
 
 # Tests
 # Every script prints its own 'N passed, N failed' line and exits non-zero on

@@ -342,6 +342,14 @@ filtered run, as in the mutant rows, builds without coverage into
 folder. ``make gates-top`` runs filtered and sets ``BUILD_DIR`` to
 ``build/gates_top``. Logs are written to ``logs`` in the build folder.
 
+``TB_OPT`` sets the optimization of the generated C++, ``-O2`` by default.
+``make gates-top`` sets ``-O0``, because the netlist's huge functions take
+gcc too long at ``-O2``. A plain build applies it to all of the code. A
+coverage build applies it to the simulated code only and compiles the
+one-time code that registers the coverage points at ``-O0``. There
+``TB_OPT`` must be a single ``-O`` option, and anything else stops the run
+with an error.
+
 The fetch model drives ``ft_ready`` at random and keeps one hold register
 per thread that toggles at random. The backend model walks the committed
 trace of each thread through every transferred block and raises the first

@@ -25,6 +25,16 @@ traces=$root/dv/tests/cases/traces
 cases=$root/dv/tests/cases/tb
 jobs=${JOBS:-$(nproc)}
 
+# TB_OPT sets the optimization of the generated code, for builds that must compile fast.
+# Verilator hands a coverage build's levels to make as separate words, so there it must
+# be a single -O option.
+opt=${TB_OPT:--O2}
+if [ $mode = run ] && [ "$coverage_on" = 1 ] && ! [[ $opt =~ ^-O[0-9A-Za-z]*$ ]]; then
+  echo "TB_OPT='$opt' does not suit a coverage build, which takes one -O option such as -O0"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
 cd "$root" || exit 1
 
 # Test list: name, seed, arguments
@@ -291,14 +301,14 @@ if [ -f dv/checkers/hc_checkers.f ]; then
   checkers=(-f dv/checkers/hc_checkers.f)
 fi
 coverage=()
-# TB_OPT sets the optimization of the generated code, for builds that must compile fast
-compile=(-CFLAGS "${TB_OPT:--O2} -I$root/dv/model")
+# A plain build passes TB_OPT after Verilator's own levels, so it covers all of the code
+compile=(-CFLAGS "$opt -I$root/dv/model")
 if [ "$coverage_on" = 1 ]; then
   coverage=(--coverage-line --coverage-toggle --coverage-user dv/tb/coverage.vlt)
   rm -f "$logs"/*.dat
   # The one-time code registers every coverage point in a few huge functions, which take
-  # gcc many minutes at -O2, so it is compiled at -O0. The simulated code stays at -O2.
-  compile=(-CFLAGS "-I$root/dv/model" -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0")
+  # gcc many minutes at -O2, so it is compiled at -O0. TB_OPT sets the simulated code.
+  compile=(-CFLAGS "-I$root/dv/model" -MAKEFLAGS "OPT_FAST=$opt OPT_GLOBAL=$opt OPT_SLOW=-O0")
 fi
 tb_extra=()
 [ -n "${TB_EXTRA:-}" ] && read -r -a tb_extra <<<"$TB_EXTRA"

@@ -13,3 +13,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/core/hc_regs.v" -match "*apb_pprot*"
 // Macro column padding
 // The last 64-bit macro column is only partly used when the width is not a multiple of 64.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/hc_ram_1r1w.v" -match "*rd_data_pad*"
+
+// Bimodal row hash at the layout size
+// Fewer rows take fewer PC bits from each half of the hash. The message names
+// the bits of BIM_ROW_W 7, so any other size still warns.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/core/hc_tage.v" -match "Bits of signal are not used: 'grant_pc_s0'[26:25,15:14]"

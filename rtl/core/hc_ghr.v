@@ -70,6 +70,8 @@ module hc_ghr (
   parameter integer LEN_7 = HC_HIST_LEN_7;
 
   localparam integer INDEX_W = $clog2(HIST_BITS);
+  localparam [INDEX_W-1:0] INDEX_ONE = 1;
+  localparam [INDEX_W-1:0] INDEX_TWO = 2;
   localparam integer IDX_FOLDS_W = HC_TAGE_TABLES * HC_FOLD_IDX_W;
   localparam integer TAG1_FOLDS_W = HC_TAGE_TABLES * HC_FOLD_TAG1_W;
   localparam integer TAG2_FOLDS_W = HC_TAGE_TABLES * HC_FOLD_TAG2_W;
@@ -329,10 +331,10 @@ module hc_ghr (
       wire clear = repair_hit && repair_restart;
 
       // Buffer writes
-      wire [HC_GHR_PTR_W-1:0] write_ptr_0 = repair_hit ? repair_head :
-                                            ovr_hit ? ovr_head_s3 : head_reg;
-      wire [HC_GHR_PTR_W-1:0] write_ptr_1 = write_ptr_0 + 10'd1;
-      wire [HC_GHR_PTR_W-1:0] write_ptr_2 = write_ptr_0 + 10'd2;
+      wire [INDEX_W-1:0] write_index_0 = repair_hit ? repair_head[INDEX_W-1:0] :
+                                         ovr_hit ? ovr_head_s3[INDEX_W-1:0] : head_reg[INDEX_W-1:0];
+      wire [INDEX_W-1:0] write_index_1 = write_index_0 + INDEX_ONE;
+      wire [INDEX_W-1:0] write_index_2 = write_index_0 + INDEX_TWO;
       wire [1:0] write_count = repair_hit ? repair_count :
                                ovr_hit ? ovr_push_count_s3 :
                                push_hit ? push_count_s1 : 2'd0;
@@ -345,9 +347,9 @@ module hc_ghr (
         end else if (clear) begin
           history <= {HIST_BITS{1'b0}};
         end else begin
-          if (write_count >= 2'd1) history[write_ptr_0[INDEX_W-1:0]] <= write_bits[0];
-          if (write_count >= 2'd2) history[write_ptr_1[INDEX_W-1:0]] <= write_bits[1];
-          if (write_count == 2'd3) history[write_ptr_2[INDEX_W-1:0]] <= write_bits[2];
+          if (write_count >= 2'd1) history[write_index_0] <= write_bits[0];
+          if (write_count >= 2'd2) history[write_index_1] <= write_bits[1];
+          if (write_count == 2'd3) history[write_index_2] <= write_bits[2];
         end
       end
 

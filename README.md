@@ -75,13 +75,15 @@ The test command is
 
 which runs `make lint` (Verilator -Wall and slang on the default and the
 macro build) and `make elab` (Yosys elaboration with checks for latches,
-loops and undriven or multiply driven nets), then `make test` (the
-reference model self-test, a replay check of the committed traces, the
-unit testbenches of hc_ghr, hc_ftq, hc_upd and hc_upd_tage, and the
-top-level tests) side by side with `make formal` (SymbiYosys), then
-`make coverage` and `make mutants`. Every step uses one job per core
-(`JOBS`, `MUTANT_JOBS`). CI calls it through `.ci/run`, which installs
-ccache from Debian.
+loops and undriven or multiply driven nets). Both also check every unit
+that `make pnr` lays out at a reduced size, on its own and with the
+parameters and defines of its layout, which `syn/pnr_params.sh` reads from
+`syn/pnr.mk`. Next come `make test` (the reference model self-test, a
+replay check of the committed traces, the unit testbenches of hc_ghr,
+hc_ftq, hc_upd and hc_upd_tage, and the top-level tests) side by side with
+`make formal` (SymbiYosys), then `make coverage` and `make mutants`.
+Every step uses one job per core (`JOBS`, `MUTANT_JOBS`). CI calls it
+through `.ci/run`, which installs ccache from Debian.
 
 The top-level tests run once per CI run. `make test` builds their
 testbench with coverage on and runs the whole list, and `make coverage`
