@@ -42,6 +42,7 @@ help:
 	@echo "make mutants one-line RTL faults against their tests, fails on a survivor not proved or waived"
 	@echo "make formal SymbiYosys proofs in formal/, fails on any failed, unknown or timed-out task"
 	@echo "make synth  ORFS synthesis on ASAP7 and slow-corner timing, report in build/syn/report.txt"
+	@echo "make gates-rtl the gate-level testbench on the RTL in Icarus, four-state, log in build/gates_rtl"
 	@echo "make gates  Icarus test of the synthesized netlist from unknown state, log in build/gates"
 	@echo "make gates-top top-level tests with the synthesized netlist beside the RTL, logs in build/gates_top"
 	@echo "make pnr    gates, then ORFS place and route of every unit, summary in build/pnr/summary.txt"
@@ -123,7 +124,7 @@ CI_CACHE = $(if $(shell command -v ccache 2>/dev/null),OBJCACHE=ccache CCACHE_DI
            CCACHE_BASEDIR=$(CURDIR) CCACHE_NOHASHDIR=1)
 
 ci:
-	$(MAKE) -j$(JOBS) lint elab
+	$(MAKE) -j$(JOBS) lint elab gates-rtl
 	$(CI_CACHE) $(MAKE) -j$(JOBS) test formal
 	$(CI_CACHE) $(MAKE) coverage
 	$(MAKE) mutants
@@ -135,6 +136,23 @@ synth:
 	$(call require,yosys)
 	$(call require,openroad)
 	bash syn/synth.sh
+
+# Gate level on the RTL
+# The testbench of make gates, with its unknown idle payloads, runs on the
+# RTL and the macro models in Icarus. Verilator is two-state, so this is the
+# only CI check that sees X on the ports.
+.PHONY: gates-rtl
+gates-rtl:
+	$(call require,iverilog)
+	$(call require,vvp)
+	@mkdir -p build/gates_rtl
+	iverilog -g2005 -DSYNTHESIS -DHC_ASAP7 -s tb_gates -o build/gates_rtl/tb_gates.vvp \
+	  -f $(FILELIST) -f $(MACRO_FILELIST) dv/gates/tb_gates.v
+	timeout 600 vvp -n build/gates_rtl/tb_gates.vvp > build/gates_rtl/sim.log; \
+	  status=$$?; tail -n 3 build/gates_rtl/sim.log; \
+	  if [ $$status -ne 0 ] || grep -q '^FAIL' build/gates_rtl/sim.log || \
+	     ! grep -q '^PASS' build/gates_rtl/sim.log; then \
+	    echo "gates-rtl: failed, see build/gates_rtl/sim.log" >&2; exit 1; fi
 
 # Gate level and layout
 # Both need FLOW_HOME and take hours. pnr runs the units one after another,

@@ -1193,10 +1193,19 @@ ports. ``HC_NETLIST`` points the script at a netlist that was synthesized
 elsewhere and skips the flow.
 
 The testbench (``dv/gates/tb_gates.v``) holds ``rst_n`` low for ten
-cycles with every input known, reads ``ID`` and polls ``STATUS`` until the
-sweep has ended. It then restarts the four threads in consecutive cycles
-and runs 1,500 cycles of traffic, after which no new block is taken and
-the delivered blocks are executed and retired.
+cycles with every valid and select low, reads ``ID`` and polls ``STATUS``
+until the sweep has ended. It then restarts the four threads in
+consecutive cycles and runs 1,500 cycles of traffic, after which no new
+block is taken and the delivered blocks are executed and retired.
+
+Every input that the interface lets the block ignore is unknown in each
+cycle in which it is ignored, from the start of the run, and known values
+are driven only under a valid or select. These are the other inputs of
+resolve, flush and retire while their valid is low, the handle, offset,
+type, compressed flag and taken of a restart flush, and ``apb_pwrite``,
+``apb_paddr``, ``apb_pwdata`` and ``apb_pstrb`` while ``apb_psel`` is
+low. ``apb_pprot`` is never driven. An APB read drives ``apb_pwdata`` and
+``apb_pstrb`` to zero.
 
 All four threads run one code image, so their BTB entries meet in the
 same sets and only the thread ID keeps them apart. Thread ``t`` restarts
@@ -1255,27 +1264,38 @@ is low in one cycle of four and a random thread is held now and then.
        replay and a taken prediction that the program confirms, which
        needs a BTB entry written by training
      - at the end
+   * - Each of the resolve, flush, retire and APB inputs above was
+       unknown at a clock edge, and all four restarts carried unknown
+       fields
+     - at the end
    * - No fetch-target transfer for 300 cycles during traffic, or the
        run past cycle 6,000 (watchdog)
      - fails the run
 
 The run fails with a line starting with ``FAIL`` and passes with a
-final ``PASS`` line only when every check has run. The same testbench
-runs on the RTL in Icarus (``iverilog -g2005 -DSYNTHESIS`` with
-``rtl/hc_bpu.f``, with or without ``+define+HC_ASAP7`` and the macro
-models) in under a minute, which is the quick way to try a change to it.
-Two changed copies of the RTL were run this way and fail it: without BTB
-training writes no taken prediction is confirmed, and a replay redirect
-one halfword off fails the start PC check.
+final ``PASS`` line only when every check has run. ``make gates-rtl``
+runs the same testbench on the RTL in Icarus (``iverilog -g2005
+-DSYNTHESIS -DHC_ASAP7`` with ``rtl/hc_bpu.f`` and the macro models), and
+``make ci`` runs it beside ``make lint``. Verilator simulates two states,
+so this is the check in CI that sees unknown values on the ports. Three
+changed copies of the RTL were run this way and fail it: without BTB
+training writes no taken prediction is confirmed, a replay redirect one
+halfword off fails the start PC check, and a retire one-hot of hc_ftq
+made by shifting the retire bit by the handle, without the mask by the
+retire, fails the start PC check from cycle 1,047 and leaves
+``ft_valid`` unknown from cycle 1,060. The testbench with idle inputs
+held at their last values passes on that last copy.
 
 Results
 ~~~~~~~
 
-On the RTL in Icarus (the ``HC_ASAP7`` build with the macro models, the
-behavioral build and the build with the RAMs' power-up fill give the
-same figures) the test passes in 2,597 cycles and takes about
-45 seconds. ``bpu_ready`` rises 3 cycles after ``rst_n`` and the sweep
-has ended by cycle 1,037.
+On the RTL in Icarus (``make gates-rtl``) the test passes in 2,597 cycles
+and the target takes 25 s. ``bpu_ready`` rises 3 cycles after ``rst_n``
+and the sweep has ended by cycle 1,037. The idle inputs were unknown at
+2,121 clock edges of resolve, 2,382 of flush, 1,639 of retire and 1,813
+of APB, and in all four restarts. The behavioral build and the build
+with the RAMs' power-up fill (without ``SYNTHESIS``) give the same
+figures as the ``HC_ASAP7`` build.
 
 .. list-table::
    :header-rows: 1
@@ -1320,9 +1340,42 @@ No packet was dropped and 126 blocks were overridden by the tagged
 tables, which learn the conditional's period of four.
 
 The netlist of ``make synth`` (276,021 cells, each module mapped on its
-own) passes in the same 2,597 cycles with the same figures, every control
-output known in every cycle. The simulation took 773 s. An earlier netlist
-failed after the sweep with ``ft_valid`` unknown from cycle 1,049,
+own) fails. The restart of thread 0, presented in cycle 1,038 with
+unknown handle, offset, type, compressed flag and taken, leaves 29 bits
+of its history buffer unknown from cycle 1,040, and the restart of
+thread 1 leaves 16 unknown from cycle 1,041. The folds of the history
+are unknown from cycle 1,060, and the fetch-target payload in cycle
+1,070 (the direction of the conditional's slot, with taken, end offset
+and next PC) and ``ft_valid`` from cycle 1,077. The run ended in cycle
+1,140 with 85 errors after 496 s of simulation, and the whole of
+``make gates`` took 9 minutes 53 seconds on one shared core, at most
+3.1 GB.
+
+The unknown bits come from X-pessimism of the cell simulation. A flop
+that went unknown was followed back from its D input through 355 cells
+to flops and ports of hc_ghr. With the inputs that were known in that
+cycle fixed at their simulated values, Yosys ``sat`` proved the D input
+0 (the cleared bit) for every value of the 44 unknown inputs, which are
+the restart offset, type and taken, the checkpoint head and block slots
+that hc_ftq passes with the repair, and the push fields of s1 and s3,
+which are idle in that cycle. The X arises where nets computed from the
+same unknown inputs meet again, first at a NOR2 whose two inputs both
+depend on the restart offset and the block slots and are never 0
+together. It needs the offset, the checkpoint head and the slot valids
+all unknown, and setting any one of them to zero gives a known D input.
+The proof was repeated for one bit of thread 1.
+
+A copy of the testbench that drives zeros on the ignored fields of a
+restart, and is otherwise unchanged, passes on the same netlist in 2,597
+cycles with the RTL's figures, every control output known in every
+cycle. So no input that is ignored while its valid or select is low
+reached a control output or a checked value in that run. The flop
+monitor, cone extraction and ``sat`` run used for these checks are not
+part of the repository, and no make target repeats them. The README
+lists the failure as a known issue.
+
+With idle inputs held at known values, an earlier netlist failed after
+the sweep with ``ft_valid`` unknown from cycle 1,049,
 because its synthesized tagged write valid did not let a 0 on
 ``train_valid_u2`` mask the unknown read data of the never-written
 snapshot RAM, so the write buffer's count and pointers went unknown. The

@@ -60,33 +60,33 @@ module tb_gates;
   wire [ 5:0] ft_slot_type;
   wire [ 1:0] ft_slot_taken;
   reg         rs_valid = 1'b0;
-  reg  [ 1:0] rs_tid = 2'd0;
-  reg  [ 5:0] rs_handle = 6'd0;
-  reg  [ 3:0] rs_offset = 4'd0;
-  reg  [ 2:0] rs_type = 3'd0;
-  reg         rs_rvc = 1'b0;
-  reg         rs_taken = 1'b0;
-  reg  [47:0] rs_target = 48'd0;
+  reg  [ 1:0] rs_tid;
+  reg  [ 5:0] rs_handle;
+  reg  [ 3:0] rs_offset;
+  reg  [ 2:0] rs_type;
+  reg         rs_rvc;
+  reg         rs_taken;
+  reg  [47:0] rs_target;
   reg         fl_valid = 1'b0;
-  reg  [ 1:0] fl_tid = 2'd0;
-  reg  [ 1:0] fl_kind = 2'd0;
-  reg  [ 5:0] fl_handle = 6'd0;
-  reg  [ 3:0] fl_offset = 4'd0;
-  reg  [ 2:0] fl_type = 3'd0;
-  reg         fl_rvc = 1'b0;
-  reg         fl_taken = 1'b0;
-  reg  [47:0] fl_pc = 48'd0;
+  reg  [ 1:0] fl_tid;
+  reg  [ 1:0] fl_kind;
+  reg  [ 5:0] fl_handle;
+  reg  [ 3:0] fl_offset;
+  reg  [ 2:0] fl_type;
+  reg         fl_rvc;
+  reg         fl_taken;
+  reg  [47:0] fl_pc;
   reg         rt_valid = 1'b0;
-  reg  [ 1:0] rt_tid = 2'd0;
-  reg  [ 5:0] rt_handle = 6'd0;
-  reg  [ 4:0] rt_count = 5'd0;
+  reg  [ 1:0] rt_tid;
+  reg  [ 5:0] rt_handle;
+  reg  [ 4:0] rt_count;
   reg         apb_psel = 1'b0;
   reg         apb_penable = 1'b0;
-  reg         apb_pwrite = 1'b0;
-  reg  [11:0] apb_paddr = 12'd0;
-  reg  [31:0] apb_pwdata = 32'd0;
-  reg  [ 3:0] apb_pstrb = 4'd0;
-  reg  [ 2:0] apb_pprot = 3'd0;
+  reg         apb_pwrite;
+  reg  [11:0] apb_paddr;
+  reg  [31:0] apb_pwdata;
+  reg  [ 3:0] apb_pstrb;
+  reg  [ 2:0] apb_pprot;
   wire [31:0] apb_prdata;
   wire        apb_pready;
   wire        apb_pslverr;
@@ -174,6 +174,37 @@ module tb_gates;
     end
   end
 
+  // Unknown idle payloads seen at the edge
+  integer idle_resolves = 0;
+  integer idle_flushes = 0;
+  integer idle_restarts = 0;
+  integer idle_retires = 0;
+  integer idle_apb = 0;
+
+  always @(posedge clk) begin
+    if (out_of_reset) begin
+      if (rs_valid === 1'b0 &&
+          {rs_tid, rs_handle, rs_offset, rs_type, rs_rvc, rs_taken, rs_target} === {65{1'bx}}) begin
+        idle_resolves = idle_resolves + 1;
+      end
+      if (fl_valid === 1'b0 && {fl_tid, fl_kind, fl_handle, fl_offset, fl_type, fl_rvc, fl_taken,
+                                fl_pc} === {67{1'bx}}) begin
+        idle_flushes = idle_flushes + 1;
+      end
+      if (fl_valid === 1'b1 && fl_kind === FlushRestart &&
+          {fl_handle, fl_offset, fl_type, fl_rvc, fl_taken} === {15{1'bx}}) begin
+        idle_restarts = idle_restarts + 1;
+      end
+      if (rt_valid === 1'b0 && {rt_tid, rt_handle, rt_count} === {13{1'bx}}) begin
+        idle_retires = idle_retires + 1;
+      end
+      if (apb_psel === 1'b0 &&
+          {apb_pwrite, apb_paddr, apb_pwdata, apb_pstrb, apb_pprot} === {52{1'bx}}) begin
+        idle_apb = idle_apb + 1;
+      end
+    end
+  end
+
   // Cycle watchdog
   always @(posedge clk) begin
     if (cycle == WatchdogCycles && !finished) begin
@@ -184,6 +215,8 @@ module tb_gates;
   end
 
   // APB
+  // The interface ignores apb_pprot, and it is never driven. The other
+  // payloads are X while apb_psel is low.
   task apb_read;
     input [11:0] address;
     output [31:0] data;
@@ -195,6 +228,8 @@ module tb_gates;
       apb_penable = 1'b0;
       apb_pwrite = 1'b0;
       apb_paddr = address;
+      apb_pwdata = 32'd0;
+      apb_pstrb = 4'd0;
       @(posedge clk);
       #1;
       apb_penable = 1'b1;
@@ -213,6 +248,10 @@ module tb_gates;
       #1;
       apb_psel = 1'b0;
       apb_penable = 1'b0;
+      apb_pwrite = 1'bx;
+      apb_paddr = 12'hxxx;
+      apb_pwdata = 32'hxxxx_xxxx;
+      apb_pstrb = 4'hx;
     end
   endtask
 
@@ -320,6 +359,16 @@ module tb_gates;
       rt_count = next_rt_count;
       ft_ready = next_ft_ready;
       ft_hold = next_ft_hold;
+
+      // Idle payloads unknown
+      // The interface ignores every payload while its valid is low, and the
+      // block fields of a restart. An X here must never reach the state.
+      if (!rs_valid) {rs_tid, rs_handle, rs_offset, rs_type, rs_rvc, rs_taken, rs_target} = {65{1'bx}};
+      if (!fl_valid) {fl_tid, fl_kind, fl_pc} = {52{1'bx}};
+      if (!fl_valid || fl_kind == FlushRestart) begin
+        {fl_handle, fl_offset, fl_type, fl_rvc, fl_taken} = {15{1'bx}};
+      end
+      if (!rt_valid) {rt_tid, rt_handle, rt_count} = {13{1'bx}};
     end
   endtask
 
@@ -701,6 +750,12 @@ module tb_gates;
     end
     $display("%0d STATUS reads during traffic", status_reads);
     if (status_reads == 0) fail("STATUS never read during traffic");
+    $display("unknown idle payloads: %0d resolve, %0d flush, %0d restart, %0d retire, %0d APB cycles",
+             idle_resolves, idle_flushes, idle_restarts, idle_retires, idle_apb);
+    if (idle_resolves == 0 || idle_flushes == 0 || idle_restarts != 4 || idle_retires == 0 ||
+        idle_apb == 0) begin
+      fail("an idle payload was never driven unknown");
+    end
 
     // Counters
     for (t = 0; t < 4; t = t + 1) begin

@@ -26,9 +26,11 @@ Every feature below runs at the top level and agrees bit for bit with the
 reference model, and targets 1, 3 and 4 are met. Target 2 is met over the
 whole trace suite but missed on two traces (Known issue 1). Of the
 sign-off runs, `make synth` gives positive slack on every path of the
-full-size design, `make gates` passes on its netlist from unknown state,
-and `make gates-top` passes with every output of the netlist equal to the
-RTL's in every cycle. Seven of the eight units pass layout at the sizes
+full-size design, and `make gates-top` passes with every output of the
+netlist equal to the RTL's in every cycle. `make gates` fails on the
+netlist once a restart flush carries unknown values in the fields that
+a restart ignores, through X-pessimism of the four-state cell simulation
+(Known issue 14). Seven of the eight units pass layout at the sizes
 of `syn/pnr.mk`, and hc_ftq has not been laid out at its size, so
 `make pnr` has not passed as a whole (Known issue 6).
 
@@ -74,8 +76,10 @@ The test command is
     make ci
 
 which runs `make lint` (Verilator -Wall and slang on the default and the
-macro build) and `make elab` (Yosys elaboration with checks for latches,
-loops and undriven or multiply driven nets), then `make test` (the
+macro build), `make elab` (Yosys elaboration with checks for latches,
+loops and undriven or multiply driven nets) and `make gates-rtl` (the
+gate-level testbench on the RTL in Icarus, see Gate-level tests), then
+`make test` (the
 reference model self-test, a replay check of the committed traces, the
 unit testbenches of hc_ghr, hc_ftq, hc_upd and hc_upd_tage, and the
 top-level tests) side by side with `make formal` (SymbiYosys), then
@@ -106,14 +110,15 @@ waived. `make mutants` took 36 minutes of it. The other six cores of the
 machine were busy with a synthesis and two layouts during that run. The
 same command without `taskset`, on all eight cores with the layouts
 paused, took 17 minutes (`make mutants` 7 minutes 27 seconds) with the
-same results.
+same results. Both runs predate `make gates-rtl`, which took 25 s on one
+core on its own and runs beside `make lint`.
 
 Sign-off runs outside CI and takes hours:
 
 | Target | What it does |
 |---|---|
 | `make synth` | synthesis of the full-size design with the OpenROAD flow scripts in `$FLOW_HOME`, and slow-corner timing before placement |
-| `make gates` | the netlist of `make synth` from unknown state in Icarus, with traffic on all four threads (`HC_NETLIST` names another netlist) |
+| `make gates` | the netlist of `make synth` from unknown state in Icarus, with traffic on all four threads and unknown values on every ignored input (`HC_NETLIST` names another netlist) |
 | `make gates-top` | two top-level tests with the netlist of `make synth` beside the RTL in Verilator, every output compared in every cycle (`HC_NETLIST` names another netlist) |
 | `make pnr` | `make gates`, then place and route of every unit (`HC_UNITS` picks a subset, `NUM_CORES` sets the threads of each step) |
 
@@ -238,7 +243,7 @@ platform's ASAP7 cell models (`*RVT*.v` and `empty.v` from
 `$FLOW_HOME/platforms/asap7/verilog/stdcell`) and the macro models of
 `rtl/hc_bpu_macros.f`. Nothing is initialized, so every flop and every RAM
 word starts unknown. The testbench (`dv/gates/tb_gates.v`) holds `rst_n`
-low with every input at zero, reads `ID`, polls `STATUS` until the
+low with every valid and select low, reads `ID`, polls `STATUS` until the
 initialization sweep has ended, then restarts all four threads and runs
 1,500 cycles of traffic on a small looping program, with fetch
 backpressure and holds, mispredicts, replays, and resolves and retires in
@@ -246,26 +251,62 @@ order, so the tables are trained. It checks in every cycle that the
 control outputs `bpu_ready`, `ft_valid`, `apb_pready` and `apb_pslverr`
 are known, and on every transferred block that the payload is known and
 the start PC is the expected one. At the end it reads the retired and
-mispredict counters, `PROTO_ERR` and `STATUS`. On the RTL in Icarus the
-test passes in 2,597 cycles.
+mispredict counters, `PROTO_ERR` and `STATUS`.
 
-| Phase, netlist of `make synth` on this tree | Result |
+Every input that `doc/interface.rst` lets the block ignore is unknown
+(every bit X) in each cycle in which it is ignored, from the start of the
+run. Known values are driven only while the valid or select is high.
+
+| Inputs | Unknown while |
 |---|---|
-| Reset, `bpu_ready` high 3 cycles after `rst_n` | every control output known |
-| `ID` read, sweep polled through `STATUS` | `ID` correct, sweep ended by cycle 1,037 |
-| Restart of the four threads and 1,500 cycles of traffic | every check passed, every control output known in every cycle |
-| Blocks delivered, dropped and retired per thread | 250, 249, 250 and 254 delivered, 5 to 15 dropped by flushes, 219 to 227 retired |
-| Counters at the end | retired instructions and conditional mispredicts as executed, `PROTO_ERR` and `STATUS` zero, no training packet dropped, 126 overrides |
+| `rs_tid`, `rs_handle`, `rs_offset`, `rs_type`, `rs_rvc`, `rs_taken`, `rs_target` | `rs_valid` is low |
+| `fl_tid`, `fl_kind`, `fl_pc` | `fl_valid` is low |
+| `fl_handle`, `fl_offset`, `fl_type`, `fl_rvc`, `fl_taken` | `fl_valid` is low, or the flush is a restart |
+| `rt_tid`, `rt_handle`, `rt_count` | `rt_valid` is low |
+| `apb_pwrite`, `apb_paddr`, `apb_pwdata`, `apb_pstrb` | `apb_psel` is low |
+| `apb_pprot` | always, because the interface ignores it |
 
-The netlist passes in 2,597 cycles, the same count and the same figures
-as the RTL. The simulation took 773 s and the whole of `make gates`
-821 s. The previous netlist failed this test after the sweep, because
-unknown read data of the never-written snapshot RAM reached the write
-buffer's control state through gates that did not mask it. The training
-valid of u3 now has a reset flop of its own (`train_valid_u3`), which
-gates the u3 packet and every push, and the use-alternate counters and
-the allocation LFSR take their change at the end of u3 under the same
-flop (specification, section Unknown values after reset).
+The test counts the clock edges at which each group of the table was
+unknown, and fails if one group never was or if any of the four
+restarts carried known fields.
+
+`make gates-rtl` runs the same testbench on the RTL in Icarus, four-state,
+with the macro models and with `HC_ASAP7` and `SYNTHESIS` defined. It is
+part of `make ci`. On a copy of the RTL whose hc_ftq retire one-hot is
+the retire bit shifted by the retire handle, without the mask by the
+retire (the shift that the specification, section Unknown values after
+reset, rules out), it fails from cycle 1,047 on the start PC check and
+with `ft_valid` unknown from cycle 1,060, while the testbench that held
+idle inputs at their last values passes on the same copy.
+
+| Phase | RTL, `make gates-rtl` | Netlist of `make synth` on this tree, `make gates` |
+|---|---|---|
+| Reset | `bpu_ready` high 3 cycles after `rst_n`, every control output known | the same |
+| `ID` read, sweep polled through `STATUS` | `ID` correct, sweep ended by cycle 1,037 | the same |
+| Restarts of threads 0 to 3, presented in cycles 1,038 to 1,041 | no check failed | 29 history bits of thread 0 unknown from cycle 1,040, and 16 of thread 1 from cycle 1,041 |
+| 1,500 cycles of traffic | every check passed, every control output known in every cycle | fetch-target payload unknown in cycle 1,070 (slot direction, taken, end offset, next PC), `ft_valid` unknown from cycle 1,077 |
+| Blocks delivered, dropped and retired per thread | 250, 249, 250 and 254 delivered, 5 to 15 dropped by flushes, 219 to 227 retired | 3 to 5 delivered, 3 retired, when traffic stopped at the tenth error |
+| Counters at the end | retired instructions and conditional mispredicts as executed, `PROTO_ERR` and `STATUS` zero, no training packet dropped, 126 overrides | thread 3 counters, `DROPPED` and `OVERRIDES` unknown |
+| Unknown idle inputs, clock edges | 2,121 resolve, 2,382 flush, 4 restart, 1,639 retire, 1,813 APB | 1,078 resolve, 1,070 flush, 4 restart, 1,070 retire, 400 APB |
+| Result | pass in 2,597 cycles | fail, 85 errors, run ended in cycle 1,140 |
+| Run time | 25 s for the whole target | 496 s of simulation, 9 min 53 s for the whole target, at most 3.1 GB |
+
+The netlist run shared its core with other work, so its run time is an
+upper bound. The unknown history bits come from X-pessimism of the cell
+simulation, and the design computes known values there (Known issue 14).
+A copy of the testbench that drives zeros on the ignored fields of a
+restart, and is otherwise unchanged, passes on this netlist in 2,597
+cycles with the RTL's figures. So no other ignored input reached a
+control output or a checked value. No make target repeats that run.
+
+The previous netlist failed this test after the sweep, even with the
+idle inputs held known, because unknown read data of the never-written
+snapshot RAM reached the write buffer's control state through gates
+that did not mask it. The training valid of u3 now has a reset flop of
+its own (`train_valid_u3`), which gates the u3 packet and every push,
+and the use-alternate counters and the allocation LFSR take their change
+at the end of u3 under the same flop (specification, section Unknown
+values after reset).
 
 `make gates-top` builds the top-level testbench in Verilator with the
 netlist as a second instance beside the RTL. Both get the same inputs in
@@ -503,12 +544,25 @@ a weakness that a test, review or probe found, with its reason.
     while a packet computed from the old record is still in the write
     buffer, so that packet's useful write can set the bit again. The
     specification allows it and the model follows it.
-14. In four-state simulation the retire one-hot of hc_ftq
-    (`rt_onehot_u1`) became unknown when the retire handle was unknown,
-    even while `rt_valid` was low, and the unknown then reached the free
-    list. The RTL now decodes the handle first and masks the one-hot with
-    the retire. `doc/interface.rst` requires every idle payload to be
-    ignored, and the top-level tests drive random values on them, but
-    Verilator simulates two states, and the gate-level testbench holds
-    idle payloads at their last known values. So no test drives unknown
-    values on an idle payload of the netlist.
+14. `make gates` fails on the netlist of `make synth`. The restart of
+    thread 0, presented in cycle 1,038 with its handle, offset, type,
+    compressed flag and taken unknown, leaves 29 bits of the thread's
+    history buffer unknown from cycle 1,040 (16 bits of thread 1 one
+    cycle later). The unknown bits reach the folds in cycle 1,060, the
+    fetch-target payload in cycle 1,070 and `ft_valid` from cycle 1,077.
+    This is X-pessimism of the four-state cell simulation, not a path
+    from an ignored input into the state. We took the 355 cells that
+    drive the D input of one of those flops (`g_thread[0].history[105]`
+    of hc_ghr) back to flops and ports, fixed the inputs that were known
+    in that cycle to their simulated values, and Yosys `sat` proved the
+    D input 0, the cleared value, for every value of the 44 unknown
+    inputs (the restart offset, type and taken, the checkpoint head and
+    block slots that hc_ftq passes with the repair, and the idle s1 and
+    s3 push fields). The same holds for `g_thread[1].history[145]`. The
+    unknown value arises at a NOR2 whose two inputs both depend on the
+    restart offset and the block slots and are never 0 together, and it
+    needs the offset, the checkpoint head and the slot valids unknown
+    together. A copy of the testbench with known restart fields passes.
+    `make gates-rtl` passes on the RTL, but Verilator simulates two
+    states (see 8), so the top-level tests drive random known values on
+    idle inputs and no top-level test drives unknown values on them.
