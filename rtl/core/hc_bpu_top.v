@@ -471,6 +471,18 @@ module hc_bpu_top (
       .ovr_ras_top_s3   (alloc_ckpt_s3[HC_CK_RASTOP_LSB+:HC_VADDR_W-1])
   );
 
+  // Restart fields
+  // A restart ignores the handle, offset and branch fields of a flush. We
+  // pass zeros on in their place, because a four-state netlist simulation
+  // carries unknown values on them through the history repair, in gates
+  // whose other inputs would drop them.
+  wire       fl_restart = fl_valid & (fl_kind == HC_FLUSH_RESTART);
+  wire [5:0] fl_handle_kept = fl_restart ? 6'd0 : fl_handle;
+  wire [3:0] fl_offset_kept = fl_restart ? 4'd0 : fl_offset;
+  wire [2:0] fl_type_kept = fl_restart ? 3'd0 : fl_type;
+  wire       fl_rvc_kept = fl_rvc & ~fl_restart;
+  wire       fl_taken_kept = fl_taken & ~fl_restart;
+
   // Fetch-target queue
   hc_ftq #(
       .ENTRIES   (HC_FTQ_ENTRIES),
@@ -511,11 +523,11 @@ module hc_bpu_top (
       .fl_valid           (fl_valid),
       .fl_tid             (fl_tid),
       .fl_kind            (fl_kind),
-      .fl_handle          (fl_handle),
-      .fl_offset          (fl_offset),
-      .fl_type            (fl_type),
-      .fl_rvc             (fl_rvc),
-      .fl_taken           (fl_taken),
+      .fl_handle          (fl_handle_kept),
+      .fl_offset          (fl_offset_kept),
+      .fl_type            (fl_type_kept),
+      .fl_rvc             (fl_rvc_kept),
+      .fl_taken           (fl_taken_kept),
       .fl_pc              (fl_pc),
       .rt_valid           (rt_valid),
       .rt_tid             (rt_tid),
