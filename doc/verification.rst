@@ -1458,14 +1458,14 @@ function in the Liberty files and are not read, so a netlist that uses
 them fails the conversion. Two one-off checks in Icarus, which no script
 or make target repeats, support the conversion. Each of the 192 cells that
 Yosys reads agreed with its platform model, with one input toggled per
-step, and the copy of the reduced ``hc_ras`` netlist of ``make pnr``
-(23,826 cells) agreed with the same netlist on the platform models over
+step, and the copy of the ``hc_ras`` netlist that ``make pnr`` then laid
+out at eight entries per thread (23,826 cells) agreed with the same netlist on the platform models over
 2,000 cycles of random inputs with reset pulses.
 
 Verilator simulates two states, so every flop and every RAM word of the
 netlist starts from a random value, as in the RTL tests. The start from
 unknown values is the job of ``make gates`` in Icarus. The build compiles
-the generated code at ``-O1`` with two jobs. ``HC_NETLIST=rtl`` puts a
+the generated code at ``-O0`` with two jobs. ``HC_NETLIST=rtl`` puts a
 renamed copy of the RTL, built with ``HC_ASAP7``, in the netlist's place.
 It must agree with the RTL in every cycle and checks the harness itself
 in minutes.
@@ -1479,9 +1479,9 @@ and reads ``ID`` in the first cycle after the reset ends.
 
 On the netlist of ``make synth`` (276,021 cells and 137 macros in 46
 modules) both tests pass, with every output of the netlist equal to the
-RTL's in every cycle. Yosys wrote the flattened cell-function copy, 595,594
-gates and flops (301,967 AND, 205,278 OR, 63,879 NOT and 24,330 flops)
-around the 137 macro instances. The run used two cores of a machine that
+RTL's in every cycle. Yosys wrote the flattened cell-function copy, 595,457
+gates and flops (301,967 AND, 205,278 OR, 63,879 NOT, 3 AND-NOT and 24,330
+flops) around the 137 macro instances. The run used two cores of a machine that
 was running three layouts beside it:
 
 =================  ========  =======  ======  ===========  ===========

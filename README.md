@@ -341,7 +341,7 @@ not get through the platform's cell models at 276,000 instances, so
 `syn/gates_top.sh` has Yosys read the flow's WC Liberty files with
 `read_liberty -ignore_miss_func`, which turns every cell into its logic
 function, read the netlist with the RAM macros as black boxes, flatten it
-and write it out as plain gates and flops (595,594 of them). The macros
+and write it out as plain gates and flops (595,457 of them). The macros
 run on the models of `rtl/hc_bpu_macros.f`, as in every other build.
 
 On the netlist of `make synth` on this tree, both tests pass with every
