@@ -421,14 +421,17 @@ the logic cells of the routed design as its final report counts them,
 without fillers, tap cells and decaps. Areas are in um² (standard cells,
 macros and the core), and slack is in ps. Run times are wall time with
 `NUM_CORES` threads on a machine that ran other layouts beside each one.
-hc_arb and hc_regs were laid out on the previous tree, and the logs of
-those two runs are not kept. Their RTL has not changed since, apart from
-the named port widths, which elaborate to the same design.
+hc_arb and hc_regs were laid out again on this tree, one after the other
+in one run, and gave the same cells, area and slacks as on the previous
+tree. hc_ghr was laid out before its buffer write indexes were sized to
+the buffer. A one-off Yosys equivalence check (`equiv_make`,
+`equiv_simple`, `equiv_induct`) proved the old and new hc_ghr equal at
+the layout size, and no make target repeats it.
 
 | Unit | Size | Cells | Macros | Area: cells, macros, core | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Run time | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| hc_arb | full | 2,243 | 0 | 275, 0, not recorded | +458.2 | +43.5 | +1,177.0 | +35.8 | 0 | 27 min | pass |
-| hc_regs | full | 10,341 | 0 | 1,318, 0, not recorded | +843.5 | +50.9 | +1,358.2 | +39.3 | 0 | 2 h 25 min | pass |
+| hc_arb | full | 2,243 | 0 | 275, 0, 648 | +458.2 | +43.5 | +1,177.0 | +35.8 | 0 | 10 min, 4 threads | pass |
+| hc_regs | full | 10,341 | 0 | 1,318, 0, 4,347 | +843.5 | +50.9 | +1,358.2 | +39.3 | 0 | 45 min, 4 threads | pass |
 | hc_btb | 256 sets | 6,595 | 16 | 702, 4,494, 14,117 | +866.5 | +40.2 | +1,341.6 | +23.2 | 0 | 79 min, 2 threads | pass, first attempt |
 | hc_tage | quarter rows | 8,234 | 15 | 1,039, 4,213, 12,502 | +1,366.8 | +32.7 | +1,603.0 | +18.3 | 0 | 93 min, 2 threads (17 min of it paused) | pass, second attempt |
 | hc_ghr | 128-bit history | 22,662 | 0 | 2,868, 0, 9,632 | +846.6 | +42.7 | +1,310.8 | +24.3 | 0 | 108 min, 4 threads (17 min of it paused) | pass, first attempt |
@@ -544,10 +547,10 @@ a weakness that a test, review or probe found, with its reason.
    route section, because at full size they exceed what a detailed router
    can hold in 24 GB or finish in a few hours, and their full-size timing
    is only the wireless figure of `make synth`. Every unit passed in its
-   own run of `syn/pnr.sh`, and `make pnr` has not been run over all
-   eight units in one go. The eight runs in the table took 12 hours of
-   wall time between them. hc_arb and hc_regs were laid out on the
-   previous tree.
+   own run of `syn/pnr.sh` (hc_arb and hc_regs in one run), and
+   `make pnr` has not been run over all eight units in one go. The runs
+   in the table took about ten hours of wall time between
+   them.
 7. A BTB entry holds two branch slots per 32-byte window. Windows with
    more branches (in `calls` and `ackermann`) keep evicting each other's
    slots, which is most of the return mispredictions of ackermann.
