@@ -151,6 +151,7 @@ module tb_gates;
   integer       errors = 0;
   integer       cycle = 0;
   reg           out_of_reset = 1'b0;
+  reg           traffic = 1'b0;
   reg           finished = 1'b0;
 
   task fail;
@@ -175,32 +176,41 @@ module tb_gates;
   end
 
   // Unknown idle payloads seen at the edge
+  // Counted during traffic only, because before it every payload register
+  // is still unknown from time zero. An idle payload with a known bit in
+  // that time means the stimulus stopped driving it unknown.
   integer idle_resolves = 0;
   integer idle_flushes = 0;
   integer idle_restarts = 0;
   integer idle_retires = 0;
   integer idle_apb = 0;
+  integer idle_known = 0;
 
   always @(posedge clk) begin
-    if (out_of_reset) begin
-      if (rs_valid === 1'b0 &&
-          {rs_tid, rs_handle, rs_offset, rs_type, rs_rvc, rs_taken, rs_target} === {65{1'bx}}) begin
-        idle_resolves = idle_resolves + 1;
+    if (traffic) begin
+      if (rs_valid === 1'b0) begin
+        if ({rs_tid, rs_handle, rs_offset, rs_type, rs_rvc, rs_taken, rs_target} === {65{1'bx}})
+          idle_resolves = idle_resolves + 1;
+        else idle_known = idle_known + 1;
       end
-      if (fl_valid === 1'b0 && {fl_tid, fl_kind, fl_handle, fl_offset, fl_type, fl_rvc, fl_taken,
-                                fl_pc} === {67{1'bx}}) begin
-        idle_flushes = idle_flushes + 1;
+      if (fl_valid === 1'b0) begin
+        if ({fl_tid, fl_kind, fl_handle, fl_offset, fl_type, fl_rvc, fl_taken, fl_pc} === {67{1'bx}})
+          idle_flushes = idle_flushes + 1;
+        else idle_known = idle_known + 1;
       end
-      if (fl_valid === 1'b1 && fl_kind === FlushRestart &&
-          {fl_handle, fl_offset, fl_type, fl_rvc, fl_taken} === {15{1'bx}}) begin
-        idle_restarts = idle_restarts + 1;
+      if (fl_valid === 1'b1 && fl_kind === FlushRestart) begin
+        if ({fl_handle, fl_offset, fl_type, fl_rvc, fl_taken} === {15{1'bx}})
+          idle_restarts = idle_restarts + 1;
+        else idle_known = idle_known + 1;
       end
-      if (rt_valid === 1'b0 && {rt_tid, rt_handle, rt_count} === {13{1'bx}}) begin
-        idle_retires = idle_retires + 1;
+      if (rt_valid === 1'b0) begin
+        if ({rt_tid, rt_handle, rt_count} === {13{1'bx}}) idle_retires = idle_retires + 1;
+        else idle_known = idle_known + 1;
       end
-      if (apb_psel === 1'b0 &&
-          {apb_pwrite, apb_paddr, apb_pwdata, apb_pstrb, apb_pprot} === {52{1'bx}}) begin
-        idle_apb = idle_apb + 1;
+      if (apb_psel === 1'b0) begin
+        if ({apb_pwrite, apb_paddr, apb_pwdata, apb_pstrb, apb_pprot} === {52{1'bx}})
+          idle_apb = idle_apb + 1;
+        else idle_known = idle_known + 1;
       end
     end
   end
@@ -330,7 +340,6 @@ module tb_gates;
   integer     retire_pick = 0;
   integer     last_transfer = 0;
   reg         fetching = 1'b0;
-  reg         traffic = 1'b0;
   integer     t;
   integer     k;
 
@@ -755,6 +764,10 @@ module tb_gates;
     if (idle_resolves == 0 || idle_flushes == 0 || idle_restarts != 4 || idle_retires == 0 ||
         idle_apb == 0) begin
       fail("an idle payload was never driven unknown");
+    end
+    if (idle_known != 0) begin
+      fail("an idle payload was known during traffic");
+      $display("  %0d idle payload cycles with a known bit", idle_known);
     end
 
     // Counters
