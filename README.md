@@ -133,9 +133,10 @@ Sign-off runs outside CI and takes hours:
 | `make pnr` | `make gates`, then place and route of every unit (`HC_UNITS` picks a subset, `NUM_CORES` sets the threads of each step) |
 
 A test that is listed in `dv/tests/known_failures.txt` and fails with the
-message that the list gives for it is reported as a known failure with its
-reason and does not fail the run. Any other failure of a listed test fails
-the run, and so does a pass, until the test is taken off the list. Every
+message that the list gives for it, measured figures included, is reported
+as a known failure with its reason and does not fail the run. Any other
+failure of a listed test fails the run, and so does a pass or a changed
+figure, until the list is brought up to date. Every
 listed test is also in Known issues below.
 
 Tools: Verilator 5.052, Yosys with slang, slang, SymbiYosys with yices and
