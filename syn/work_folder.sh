@@ -26,15 +26,29 @@ flow_stamp() {
   # taken unexpanded, so that only the branch of an ifeq that this run takes
   # counts. Make's own variables hold the working folder and a temporary file
   # name, so they stay out.
-  local rule='stamp: ; $(foreach name,$(sort $(filter-out .DEFAULT_GOAL CURDIR MAKEFILE_LIST MAKEFLAGS SHELL,$(.VARIABLES))),$(if $(filter file,$(origin $(name))),$(info $(name) = $(value $(name)))))$(info files $(SDC_FILE) $(HC_FILE_LIST) $(wildcard $(addsuffix /*,$(VERILOG_INCLUDE_DIRS))))'
+  local rule='stamp: ; $(foreach name,$(sort $(filter-out .DEFAULT_GOAL CURDIR MAKEFILE_LIST MAKEFLAGS SHELL,$(.VARIABLES))),$(if $(filter file,$(origin $(name))),$(info $(name) = $(value $(name)))))$(info sdc $(SDC_FILE))$(info list $(HC_FILE_LIST))$(info files $(SDC_FILE) $(HC_FILE_LIST) $(wildcard $(addsuffix /*,$(VERILOG_INCLUDE_DIRS))))'
   listing=$(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -s --no-print-directory -f "$config" -f - "$@" stamp <<<"$rule") ||
     { echo "flow_work: make could not read $config" >&2; return 1; }
 
-  read -r -a files <<<"$(sed -n 's/^files //p' <<<"$listing")"
-  if [ ${#files[@]} -lt 2 ]; then
-    echo "flow_work: $config names no SDC or file list" >&2
+  if [ -z "$(sed -n 's/^sdc //p' <<<"$listing")" ] || [ -z "$(sed -n 's/^list //p' <<<"$listing")" ]; then
+    echo "flow_work: $config names no SDC or no file list" >&2
     return 1
   fi
+  read -r -a files <<<"$(sed -n 's/^files //p' <<<"$listing")"
   contents=$(cat -- "${files[@]}") || return 1
-  printf '%s\n' "$@" "$listing" "$contents" | sha256sum | cut -d ' ' -f 1
+
+  # Flow and tools
+  # An update of the flow scripts, the platform files or the tools must not
+  # reuse a netlist or layout either. Sizes and times stand in for the
+  # contents of the platform, whose libraries are large.
+  local flow
+  flow=$(
+    set -e -o pipefail
+    echo "$FLOW_HOME"
+    yosys -V 2>&1
+    openroad -version 2>&1
+    find "$FLOW_HOME/Makefile" "$FLOW_HOME/scripts" "$FLOW_HOME/platforms/asap7" -type f \
+      -printf '%P %s %T@\n' | sort
+  ) || return 1
+  printf '%s\n' "$@" "$listing" "$contents" "$flow" | sha256sum | cut -d ' ' -f 1
 }

@@ -132,6 +132,13 @@ Sign-off runs outside CI and takes hours:
 | `make gates-top` | two top-level tests with the netlist of `make synth` beside the RTL in Verilator, every output compared in every cycle (`HC_NETLIST` names another netlist) |
 | `make pnr` | `make gates`, then place and route of every unit (`HC_UNITS` picks a subset, `NUM_CORES` sets the threads of each step) |
 
+The flow's own make rules follow only the RTL files and the clock period.
+So each sign-off script keeps a stamp in its work folder (`syn/work_folder.sh`)
+of the configuration, the SDC, the file list, the include files, the flow
+scripts, the platform files and the tool versions, and clears the folder when
+the stamp differs, so that a changed setting never reuses an old netlist or
+layout.
+
 A test that is listed in `dv/tests/known_failures.txt` and fails with the
 message that the list gives for it, measured figures included, is reported
 as a known failure with its reason and does not fail the run. Any other
