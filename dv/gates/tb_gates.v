@@ -184,6 +184,8 @@ module tb_gates;
   integer idle_restarts = 0;
   integer idle_retires = 0;
   integer idle_apb = 0;
+  integer idle_resolve_fields = 0;
+  integer idle_branch_fields = 0;
   integer idle_known = 0;
 
   always @(posedge clk) begin
@@ -201,6 +203,14 @@ module tb_gates;
       if (fl_valid === 1'b1 && fl_kind === FlushRestart) begin
         if ({fl_handle, fl_offset, fl_type, fl_rvc, fl_taken} === {15{1'bx}})
           idle_restarts = idle_restarts + 1;
+        else idle_known = idle_known + 1;
+      end
+      if (rs_valid === 1'b1) begin
+        if ({rs_type, rs_rvc, rs_target} === {52{1'bx}}) idle_resolve_fields = idle_resolve_fields + 1;
+        else idle_known = idle_known + 1;
+      end
+      if (fl_valid === 1'b1 && (fl_kind === FlushReplay || fl_kind === FlushNotBranch)) begin
+        if ({fl_type, fl_rvc, fl_taken} === {5{1'bx}}) idle_branch_fields = idle_branch_fields + 1;
         else idle_known = idle_known + 1;
       end
       if (rt_valid === 1'b0) begin
@@ -378,6 +388,12 @@ module tb_gates;
         {fl_handle, fl_offset, fl_type, fl_rvc, fl_taken} = {15{1'bx}};
       end
       if (!rt_valid) {rt_tid, rt_handle, rt_count} = {13{1'bx}};
+
+      // Fields ignored with the valid high
+      if (rs_valid) {rs_type, rs_rvc, rs_target} = {52{1'bx}};
+      if (fl_valid && fl_kind != FlushMispredict && fl_kind != FlushRestart) begin
+        {fl_type, fl_rvc, fl_taken} = {5{1'bx}};
+      end
     end
   endtask
 
@@ -761,8 +777,10 @@ module tb_gates;
     if (status_reads == 0) fail("STATUS never read during traffic");
     $display("unknown idle payloads: %0d resolve, %0d flush, %0d restart, %0d retire, %0d APB cycles",
              idle_resolves, idle_flushes, idle_restarts, idle_retires, idle_apb);
+    $display("unknown ignored fields: %0d resolves, %0d replay and not-a-branch flushes",
+             idle_resolve_fields, idle_branch_fields);
     if (idle_resolves == 0 || idle_flushes == 0 || idle_restarts != 4 || idle_retires == 0 ||
-        idle_apb == 0) begin
+        idle_apb == 0 || idle_resolve_fields == 0 || idle_branch_fields == 0) begin
       fail("an idle payload was never driven unknown");
     end
     if (idle_known != 0) begin
