@@ -47,7 +47,7 @@ help:
 	@echo "make elab   Yosys elaboration of the default build and of each unit at its layout size, fails on latches, loops, undriven or multiply driven nets"
 	@echo "make test   model self-test, trace replay, unit testbenches and top-level tests, the last with coverage"
 	@echo "make coverage RTL line, branch and toggle coverage and the cover points of the top-level run, report in build/coverage/report.txt"
-	@echo "make ci     lint, elab, test, coverage, formal and mutants, as run in CI"
+	@echo "make ci     lint, elab, gates-rtl, test, formal, coverage and mutants, as run in CI"
 	@echo "make mutants one-line RTL faults against their tests, fails on a survivor not proved or waived"
 	@echo "make formal SymbiYosys proofs in formal/, fails on any failed, unknown or timed-out task"
 	@echo "make synth  ORFS synthesis on ASAP7 and slow-corner timing, report in build/syn/report.txt"
