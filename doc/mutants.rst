@@ -81,8 +81,8 @@ already kills the row.
 
 The builds are plain ones (``COVERAGE=0``). The unit testbenches build
 their generated C++ with ``-O0``, passed to Verilator's make through
-``MAKEFLAGS``. The top-level testbench keeps ``-O2``, because
-``dv/run_tests.sh`` passes it after those flags. Every copy compiles
+``MAKEFLAGS``. The top-level testbench keeps ``TB_OPT`` (``-O2`` by
+default), because ``dv/run_tests.sh`` passes it after those flags. Every copy compiles
 through ccache where it is installed, with one cache in ``build/ccache``.
 By default Verilator packs the model into as many compile units as build
 jobs, so a one-line fault would recompile half of the model. The script

@@ -832,7 +832,8 @@ whose logs are not kept), and every module is measured for toggles,
 because Verilator 5.052 can turn toggle coverage off only together with
 line coverage, by file or line range. The coverage build compiles Verilator's
 one-time code at ``-O0``, because the functions that register the coverage
-points take gcc many minutes at ``-O2``. The simulated code stays at ``-O2``.
+points take gcc many minutes at ``-O2``. The simulated code is compiled at
+``TB_OPT`` (``-O2`` by default).
 
 After an edit of the exclusion list, ``python3 scripts/coverage.py
 --report-only`` writes the report again from the data of the last run. Such
