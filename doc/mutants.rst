@@ -99,11 +99,17 @@ an absolute path would differ in every copy.
 ==============  ==============================================================
 Verdict         Meaning
 ==============  ==============================================================
-killed          The test exited with an error that its own checks reported. A
-                cycle watchdog in the testbench counts, because it fails the
-                test.
-error           The test did not reach a verdict: a process died by a signal,
-                a tool was not found, or the name filter selected no test.
+killed          The test exited non-zero, and the run is none of the timeout,
+                error or no-build cases. A failed check, an assertion and the
+                testbench's own cycle watchdog all count. So does any other
+                failure of the run, such as a missing trace file, which the
+                baseline run catches only when it persists.
+error           The test or the lint run did not reach a verdict. A process
+                died by a signal (an exit above 128 or a ``killed by signal``
+                line), a command was not found (exit 127 or a ``not found``
+                line), the compiler was killed for memory
+                (``Killed signal terminated program``), or the name filter
+                selected no test.
 equivalent      The test passed, the row is marked equivalent and its proof
                 passed (see below).
 waived          The test passed and the row carries a written waiver.
@@ -114,9 +120,9 @@ baseline-fail   The test fails without the fault, so the mutant is not judged.
 line-gone       The row's old text is no longer in its file.
 ==============  ==============================================================
 
-Only the first three pass. A ``line-gone`` row is reported by name and fails
-the run until it is taken out of the table, which is the one edit besides a
-row that does not build that the table allows. Verdicts go to
+Only killed, equivalent and waived pass. A ``line-gone`` row is reported
+by name and fails the run until it is taken out of the table, which is the
+one edit besides a row that does not build that the table allows. Verdicts go to
 ``build/mutants/results.tsv``, which is not committed, and ``--record``
 copies them into the result column below.
 
