@@ -78,10 +78,10 @@ Port            Width  Meaning
 ``rs_tid``      2      Thread
 ``rs_handle``   6      Block handle
 ``rs_offset``   4      Halfword offset of the branch in the block's window
-``rs_type``     3      Branch type
-``rs_rvc``      1      Compressed (2-byte) branch
+``rs_type``     3      Branch type (ignored)
+``rs_rvc``      1      Compressed (2-byte) branch (ignored)
 ``rs_taken``    1      Outcome
-``rs_target``   48     Actual next PC of the branch
+``rs_target``   48     Actual next PC of the branch (ignored)
 ==============  =====  ==================================================
 
 Training uses ``rs_taken`` of branches at the block's slot offsets. The
@@ -106,6 +106,9 @@ Port            Width  Meaning
 ``fl_taken``    1      Actual direction (mispredict)
 ``fl_pc``       48     Redirect PC, where the thread continues
 ==============  =====  ==================================================
+
+``fl_type``, ``fl_rvc`` and ``fl_taken`` are used only by a mispredict. A
+replay, restart or not-a-branch flush ignores them.
 
 Flush kinds:
 
