@@ -1223,14 +1223,18 @@ until the sweep has ended. It then restarts the four threads in
 consecutive cycles and runs 1,500 cycles of traffic, after which no new
 block is taken and the delivered blocks are executed and retired.
 
-Every input that the interface lets the block ignore is unknown in each
-cycle in which it is ignored, from the start of the run, and known values
-are driven only under a valid or select. These are the other inputs of
-resolve, flush and retire while their valid is low, the handle, offset,
-type, compressed flag and taken of a restart flush, and ``apb_pwrite``,
-``apb_paddr``, ``apb_pwdata`` and ``apb_pstrb`` while ``apb_psel`` is
-low. ``apb_pprot`` is never driven. An APB read drives ``apb_pwdata`` and
-``apb_pstrb`` to zero.
+During traffic, the following inputs are unknown in the cycles named
+with them, in which the interface lets the block ignore them, and known
+values are driven only under a valid or select. They are the other
+inputs of resolve, flush and retire while their valid is low, the
+handle, offset, type, compressed flag and taken of a restart flush, and
+``apb_pwrite``, ``apb_paddr``, ``apb_pwdata`` and ``apb_pstrb`` while
+``apb_psel`` is low. ``apb_pprot`` is never driven. An APB read drives
+``apb_pwdata`` and ``apb_pstrb`` to zero. The resolve, flush and retire
+valids are held low, not unknown, until ``bpu_ready`` rises, although
+the interface ignores them until then. ``rs_type``, ``rs_rvc`` and
+``rs_target``, which the block always ignores, and the branch fields of
+a replay or not-a-branch flush are driven known under their valid.
 
 All four threads run one code image, so their BTB entries meet in the
 same sets and only the thread ID keeps them apart. Thread ``t`` restarts
@@ -1290,9 +1294,12 @@ is low in one cycle of four and a random thread is held now and then.
        needs a BTB entry written by training
      - at the end
    * - Each of the resolve, flush, retire and APB inputs above was
-       unknown at a clock edge, and all four restarts carried unknown
-       fields
+       unknown at a clock edge during traffic, and all four restarts
+       carried unknown fields
      - at the end
+   * - None of those inputs had a known bit at a clock edge during
+       traffic in a cycle in which it is listed as unknown
+     - every edge of traffic, reported at the end
    * - No fetch-target transfer for 300 cycles during traffic, or the
        run past cycle 6,000 (watchdog)
      - fails the run

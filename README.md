@@ -128,7 +128,7 @@ Sign-off runs outside CI and takes hours:
 | Target | What it does |
 |---|---|
 | `make synth` | synthesis of the full-size design with the OpenROAD flow scripts in `$FLOW_HOME`, and slow-corner timing before placement, failing on negative setup slack |
-| `make gates` | the netlist of `make synth` from unknown state in Icarus, with traffic on all four threads and unknown values on every ignored input (`HC_NETLIST` names another netlist) |
+| `make gates` | the netlist of `make synth` from unknown state in Icarus, with traffic on all four threads and unknown values on idle inputs (`HC_NETLIST` names another netlist) |
 | `make gates-top` | two top-level tests with the netlist of `make synth` beside the RTL in Verilator, every output compared in every cycle (`HC_NETLIST` names another netlist) |
 | `make pnr` | `make gates`, then place and route of every unit (`HC_UNITS` picks a subset, `NUM_CORES` sets the threads of each step) |
 
@@ -277,9 +277,14 @@ are known, and on every transferred block that the payload is known and
 the start PC is the expected one. At the end it reads the retired and
 mispredict counters, `PROTO_ERR` and `STATUS`.
 
-Every input that `doc/interface.rst` lets the block ignore is unknown
-(every bit X) in each cycle in which it is ignored, from the start of the
-run. Known values are driven only while the valid or select is high.
+During traffic, every input in the table below is unknown (every bit X)
+in each cycle that its row names, in which `doc/interface.rst` lets the
+block ignore it. Known values are driven only while the valid or select
+is high. The resolve, flush and retire valids are held low, not unknown,
+until `bpu_ready` rises, although the interface ignores them until then.
+The resolve type, compressed flag and target, which the block always
+ignores, and the branch fields of a replay or not-a-branch flush are
+driven known while their valid is high.
 
 | Inputs | Unknown while |
 |---|---|
@@ -290,9 +295,10 @@ run. Known values are driven only while the valid or select is high.
 | `apb_pwrite`, `apb_paddr`, `apb_pwdata`, `apb_pstrb` | `apb_psel` is low |
 | `apb_pprot` | always, because the interface ignores it |
 
-The test counts the clock edges at which each group of the table was
-unknown, and fails if one group never was or if any of the four
-restarts carried known fields.
+The test counts the clock edges during traffic at which each group of
+the table was unknown, and fails if one group never was or if any of the
+four restarts carried known fields. It also fails if a group had a
+known bit at any clock edge during traffic that its row names.
 
 `make gates-rtl` runs the same testbench on the RTL in Icarus, four-state,
 with the macro models and with `HC_ASAP7` and `SYNTHESIS` defined. It is
