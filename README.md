@@ -560,7 +560,7 @@ a weakness that a test, review or probe found, with its reason.
    hc_ras and hc_ftq are laid out at the reduced sizes of the Place and
    route section, because at full size they exceed what a detailed router
    can hold in 24 GB or finish in a few hours, and their full-size timing
-   is only the wireless figure of `make synth`. Every unit passed in its
+   is only the `make synth` figure, which has no wires. Every unit passed in its
    own run of `syn/pnr.sh` (hc_arb and hc_regs in one run), and
    `make pnr` has not been run over all eight units in one go. The runs
    in the table took about ten hours of wall time between
