@@ -1316,7 +1316,8 @@ halfword off fails the start PC check, and a retire one-hot of hc_ftq
 made by shifting the retire bit by the handle, without the mask by the
 retire, fails the start PC check from cycle 1,047 and leaves
 ``ft_valid`` unknown from cycle 1,060. The testbench with idle inputs
-held at their last values passes on that last copy.
+held at their last values passes on that last copy. No make target
+repeats these three runs.
 
 Results
 ~~~~~~~

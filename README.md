@@ -307,7 +307,8 @@ the retire bit shifted by the retire handle, without the mask by the
 retire (the shift that the specification, section Unknown values after
 reset, rules out), it fails from cycle 1,047 on the start PC check and
 with `ft_valid` unknown from cycle 1,060, while the testbench that held
-idle inputs at their last values passes on the same copy.
+idle inputs at their last values passes on the same copy. No make target
+repeats this run.
 
 | Phase | RTL, `make gates-rtl` | Netlist of `make synth` on this tree, `make gates` |
 |---|---|---|
