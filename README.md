@@ -128,7 +128,7 @@ Sign-off runs outside CI and takes hours:
 | Target | What it does |
 |---|---|
 | `make synth` | synthesis of the full-size design with the OpenROAD flow scripts in `$FLOW_HOME`, and slow-corner timing before placement, failing on negative setup slack |
-| `make gates` | the netlist of `make synth` from unknown state in Icarus, with traffic on all four threads and unknown values on every ignored input (`HC_NETLIST` names another netlist) |
+| `make gates` | the netlist of `make synth` from unknown state in Icarus, with traffic on all four threads and unknown values on idle inputs (`HC_NETLIST` names another netlist) |
 | `make gates-top` | two top-level tests with the netlist of `make synth` beside the RTL in Verilator, every output compared in every cycle (`HC_NETLIST` names another netlist) |
 | `make pnr` | `make gates`, then place and route of every unit (`HC_UNITS` picks a subset, `NUM_CORES` sets the threads of each step) |
 
@@ -277,9 +277,14 @@ are known, and on every transferred block that the payload is known and
 the start PC is the expected one. At the end it reads the retired and
 mispredict counters, `PROTO_ERR` and `STATUS`.
 
-Every input that `doc/interface.rst` lets the block ignore is unknown
-(every bit X) in each cycle in which it is ignored, from the start of the
-run. Known values are driven only while the valid or select is high.
+During traffic, every input in the table below is unknown (every bit X)
+in each cycle that its row names, in which `doc/interface.rst` lets the
+block ignore it. Known values are driven only while the valid or select
+is high. The resolve, flush and retire valids are held low, not unknown,
+until `bpu_ready` rises, although the interface ignores them until then.
+The resolve type, compressed flag and target, which the block always
+ignores, and the branch fields of a replay or not-a-branch flush are
+driven known while their valid is high.
 
 | Inputs | Unknown while |
 |---|---|
@@ -290,9 +295,10 @@ run. Known values are driven only while the valid or select is high.
 | `apb_pwrite`, `apb_paddr`, `apb_pwdata`, `apb_pstrb` | `apb_psel` is low |
 | `apb_pprot` | always, because the interface ignores it |
 
-The test counts the clock edges at which each group of the table was
-unknown, and fails if one group never was or if any of the four
-restarts carried known fields.
+The test counts the clock edges during traffic at which each group of
+the table was unknown, and fails if one group never was or if any of the
+four restarts carried known fields. It also fails if a group had a
+known bit at any clock edge during traffic that its row names.
 
 `make gates-rtl` runs the same testbench on the RTL in Icarus, four-state,
 with the macro models and with `HC_ASAP7` and `SYNTHESIS` defined. It is
@@ -301,7 +307,8 @@ the retire bit shifted by the retire handle, without the mask by the
 retire (the shift that the specification, section Unknown values after
 reset, rules out), it fails from cycle 1,047 on the start PC check and
 with `ft_valid` unknown from cycle 1,060, while the testbench that held
-idle inputs at their last values passes on the same copy.
+idle inputs at their last values passes on the same copy. No make target
+repeats this run.
 
 | Phase | RTL, `make gates-rtl` | Netlist of `make synth` on this tree, `make gates` |
 |---|---|---|
@@ -554,7 +561,7 @@ a weakness that a test, review or probe found, with its reason.
    hc_ras and hc_ftq are laid out at the reduced sizes of the Place and
    route section, because at full size they exceed what a detailed router
    can hold in 24 GB or finish in a few hours, and their full-size timing
-   is only the wireless figure of `make synth`. Every unit passed in its
+   is only the `make synth` figure, which has no wires. Every unit passed in its
    own run of `syn/pnr.sh` (hc_arb and hc_regs in one run), and
    `make pnr` has not been run over all eight units in one go. The runs
    in the table took about ten hours of wall time between
