@@ -1227,14 +1227,14 @@ During traffic, the following inputs are unknown in the cycles named
 with them, in which the interface lets the block ignore them, and known
 values are driven only under a valid or select. They are the other
 inputs of resolve, flush and retire while their valid is low, the
-handle, offset, type, compressed flag and taken of a restart flush, and
+handle, offset, type, compressed flag and taken of a restart flush, the
+type, compressed flag and taken of a replay or not-a-branch flush,
+``rs_type``, ``rs_rvc`` and ``rs_target`` in every cycle, and
 ``apb_pwrite``, ``apb_paddr``, ``apb_pwdata`` and ``apb_pstrb`` while
 ``apb_psel`` is low. ``apb_pprot`` is never driven. An APB read drives
 ``apb_pwdata`` and ``apb_pstrb`` to zero. The resolve, flush and retire
 valids are held low, not unknown, until ``bpu_ready`` rises, although
-the interface ignores them until then. ``rs_type``, ``rs_rvc`` and
-``rs_target``, which the block always ignores, and the branch fields of
-a replay or not-a-branch flush are driven known under their valid.
+the interface ignores them until then.
 
 All four threads run one code image, so their BTB entries meet in the
 same sets and only the thread ID keeps them apart. Thread ``t`` restarts

@@ -282,15 +282,14 @@ in each cycle that its row names, in which `doc/interface.rst` lets the
 block ignore it. Known values are driven only while the valid or select
 is high. The resolve, flush and retire valids are held low, not unknown,
 until `bpu_ready` rises, although the interface ignores them until then.
-The resolve type, compressed flag and target, which the block always
-ignores, and the branch fields of a replay or not-a-branch flush are
-driven known while their valid is high.
 
 | Inputs | Unknown while |
 |---|---|
 | `rs_tid`, `rs_handle`, `rs_offset`, `rs_type`, `rs_rvc`, `rs_taken`, `rs_target` | `rs_valid` is low |
 | `fl_tid`, `fl_kind`, `fl_pc` | `fl_valid` is low |
+| `rs_type`, `rs_rvc`, `rs_target` | always, because the block ignores them |
 | `fl_handle`, `fl_offset`, `fl_type`, `fl_rvc`, `fl_taken` | `fl_valid` is low, or the flush is a restart |
+| `fl_type`, `fl_rvc`, `fl_taken` | the flush is a replay or not a branch |
 | `rt_tid`, `rt_handle`, `rt_count` | `rt_valid` is low |
 | `apb_pwrite`, `apb_paddr`, `apb_pwdata`, `apb_pstrb` | `apb_psel` is low |
 | `apb_pprot` | always, because the interface ignores it |
