@@ -1324,9 +1324,11 @@ Results
 
 On the RTL in Icarus (``make gates-rtl``) the test passes in 2,597 cycles
 and the target takes 25 s. ``bpu_ready`` rises 3 cycles after ``rst_n``
-and the sweep has ended by cycle 1,037. The idle inputs were unknown at
-2,121 clock edges of resolve, 2,382 of flush, 1,639 of retire and 1,813
-of APB, and in all four restarts. The behavioral build and the build
+and the sweep has ended by cycle 1,037. During traffic the idle inputs
+were unknown at 1,094 clock edges of resolve, 1,355 of flush, 612 of
+retire and 1,468 of APB, and in all four restarts, and the fields that
+are ignored with the valid high at 418 resolves and 130 replay or
+not-a-branch flushes. The behavioral build and the build
 with the RAMs' power-up fill (without ``SYNTHESIS``) give the same
 figures as the ``HC_ASAP7`` build.
 
@@ -1372,19 +1374,21 @@ figures as the ``HC_ASAP7`` build.
 No packet was dropped and 126 blocks were overridden by the tagged
 tables, which learn the conditional's period of four.
 
-The netlist of ``make synth`` (276,021 cells, each module mapped on its
-own) fails. The restart of thread 0, presented in cycle 1,038 with
-unknown handle, offset, type, compressed flag and taken, leaves 29 bits
-of its history buffer unknown from cycle 1,040, and the restart of
-thread 1 leaves 16 unknown from cycle 1,041. The folds of the history
-are unknown from cycle 1,060, and the fetch-target payload in cycle
-1,070 (the direction of the conditional's slot, with taken, end offset
-and next PC) and ``ft_valid`` from cycle 1,077. The run ended in cycle
-1,140 with 85 errors after 496 s of simulation, and the whole of
-``make gates`` took 9 minutes 53 seconds on one shared core, at most
-3.1 GB.
+The netlist of ``make synth`` (276,584 cells, each module mapped on its
+own) passes in 2,597 cycles with every figure above, every control output
+known in every cycle. The simulation took 759 s and the whole of
+``make gates`` 13 minutes 29 seconds on one core of its own.
 
-The unknown bits come from X-pessimism of the cell simulation. A flop
+The netlist before the top level passed zeros for the ignored fields of
+a restart failed. The restart of thread 0, presented in cycle 1,038 with
+unknown handle, offset, type, compressed flag and taken, left 29 bits of
+its history buffer unknown from cycle 1,040, and the restart of thread 1
+left 16 unknown from cycle 1,041. The folds of the history were unknown
+from cycle 1,060, and the fetch-target payload in cycle 1,070 and
+``ft_valid`` from cycle 1,077. The run ended in cycle 1,140 with 85
+errors.
+
+Those unknown bits came from X-pessimism of the cell simulation. A flop
 that went unknown was followed back from its D input through 355 cells
 to flops and ports of hc_ghr. With the inputs that were known in that
 cycle fixed at their simulated values, Yosys ``sat`` proved the D input
@@ -1396,16 +1400,11 @@ same unknown inputs meet again, first at a NOR2 whose two inputs both
 depend on the restart offset and the block slots and are never 0
 together. It needs the offset, the checkpoint head and the slot valids
 all unknown, and setting any one of them to zero gives a known D input.
-The proof was repeated for one bit of thread 1.
-
-A copy of the testbench that drives zeros on the ignored fields of a
-restart, and is otherwise unchanged, passes on the same netlist in 2,597
-cycles with the RTL's figures, every control output known in every
-cycle. So no input that is ignored while its valid or select is low
-reached a control output or a checked value in that run. The flop
-monitor, cone extraction and ``sat`` run used for these checks are not
-part of the repository, and no make target repeats them. The README
-lists the failure as a known issue.
+The proof was repeated for one bit of thread 1. The flop monitor, cone
+extraction and ``sat`` run are not part of the repository, and no make
+target repeats them. hc_bpu_top now hands hc_ftq zeros for the handle,
+offset and branch fields of a restart, which the block ignores, so no
+unknown value reaches that logic.
 
 With idle inputs held at known values, an earlier netlist failed after
 the sweep with ``ft_valid`` unknown from cycle 1,049,
@@ -1486,23 +1485,23 @@ every thread trains its tables long after the initialization sweep.
 ``reset_traffic`` asserts ``rst_n`` in the middle of four-thread traffic
 and reads ``ID`` in the first cycle after the reset ends.
 
-On the netlist of ``make synth`` (276,021 cells and 137 macros in 46
+On the netlist of ``make synth`` (276,584 cells and 137 macros in 46
 modules) both tests pass, with every output of the netlist equal to the
-RTL's in every cycle. Yosys wrote the flattened cell-function copy, 595,457
-gates and flops (301,967 AND, 205,278 OR, 63,879 NOT, 3 AND-NOT and 24,330
-flops) around the 137 macro instances. The run used two cores of a machine that
-was running three layouts beside it:
+RTL's in every cycle. Yosys wrote the flattened cell-function copy, 603,692
+gates and flops (307,220 AND, 211,744 OR, 60,395 NOT, 3 AND-NOT and 24,330
+flops) around the 137 macro instances. The run had two cores of a machine
+that ran the gate-level test and a CI run beside it:
 
 =================  ========  =======  ======  ===========  ===========
 Step or test       Seed      Cycles   Result  Run time     Peak memory
 =================  ========  =======  ======  ===========  ===========
-Yosys copy                                    4 min 3 s    6.0 GB
-Build                                         9 min 21 s   3.3 GB
-``four_thread_c``  4         24,531   pass    1 min 46 s
-``reset_traffic``  11        16,740   pass    1 min 12 s
+Yosys copy                                    4 min 28 s   6.0 GB
+Build                                         10 min 15 s  3.4 GB
+``four_thread_c``  4         24,531   pass    1 min 30 s
+``reset_traffic``  11        16,740   pass    1 min 3 s
 =================  ========  =======  ======  ===========  ===========
 
-The whole of ``make gates-top`` took 15 minutes 24 seconds. With the
+The whole of ``make gates-top`` took 16 minutes 24 seconds. With the
 platform's cell models instead, Verilator's front end was still running
 after more than an hour, and gcc at ``-O2`` spent over a quarter of an
 hour on single files of the copy, which is why the build compiles at
@@ -1525,6 +1524,7 @@ comparison fail, we put in a copy of the RTL that inverts bit 1 of
 ``0x2a``. ``four_thread_c`` stopped at cycle 1,181 with ``netlist
 differs from the RTL on ft_next_pc: RTL 10054, netlist 10056``.
 ``reset_traffic`` passed on that copy. The same edit, made by hand to the
-cell-function copy of the netlist of ``make synth`` at the output of the
+cell-function copy of the netlist that ``make synth`` gave on the
+previous tree, at the output of the
 payload RAM macro, stopped ``four_thread_c`` at the same cycle with the
 same values. No script repeats either check.

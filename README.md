@@ -26,11 +26,10 @@ Every feature below runs at the top level and agrees bit for bit with the
 reference model, and targets 1, 3 and 4 are met. Target 2 is met over the
 whole trace suite but missed on two traces (Known issue 1). Of the
 sign-off runs, `make synth` gives positive slack on every path of the
-full-size design, and `make gates-top` passes with every output of the
-netlist equal to the RTL's in every cycle. `make gates` fails on the
-netlist once a restart flush carries unknown values in the fields that
-a restart ignores, through X-pessimism of the four-state cell simulation
-(Known issue 14). Every one of the eight units passes layout at the
+full-size design, `make gates` passes on its netlist from unknown state
+with unknown values on every input that the block ignores, and
+`make gates-top` passes with every output of the netlist equal to the
+RTL's in every cycle. Every one of the eight units passes layout at the
 sizes of `syn/pnr.mk`, each in its own run, and five of them are laid
 out smaller than their full size (Known issue 6).
 
@@ -218,26 +217,26 @@ wires (`make synth`, on the RTL of this tree):
 
 | Figure | Value |
 |---|---|
-| Standard cells | 276,021, and 48,158 buffers added by the flow's gain buffering before timing |
+| Standard cells | 276,584, and 47,942 buffers added by the flow's gain buffering before timing |
 | Macros | 137 (124 fakeregfile_128x64, 13 fakeregfile_64x64) |
-| Area | 71,474 um² (33,600 standard cells, 37,874 macros) |
-| Worst setup slack at 3.0 ns | +973.5 ps (s3 allocation thread through the arbiter into a BTB RAM address), total negative slack 0 |
-| s1 to s0 loop, and the s1 BTB write enable | +1,621.2 and +1,246.3 ps |
-| s1 TAGE hash to tagged RAM address | +1,843.5 ps |
+| Area | 71,479 um² (33,605 standard cells, 37,874 macros) |
+| Worst setup slack at 3.0 ns | +964.3 ps (u2 training, from the write-buffer count to the u3 tagged valid), total negative slack 0 |
+| s1 to s0 loop, and the s1 BTB write enable | +1,572.1 and +1,223.0 ps |
+| s1 TAGE hash to tagged RAM address | +1,815.6 ps |
 | s2 TAGE compare and final block | +1,807.9 ps |
-| s3 override kill | +2,642.8 ps |
-| s3 override restore of history, folds and return stack | +1,775.5 ps |
-| s3 override into the arbiter PC | +1,348.3 ps |
-| Flush refold | +2,455.4 ps |
-| s1 fold update and outgoing bits | +1,584.6 and +1,887.8 ps |
-| u2 tagged training and other training | +1,038.8 and +1,020.5 ps |
-| Write-buffer row compares, FTQ flush and free, registers | +1,049.5, +1,500.2 and +1,186.4 ps |
-| Run time | 37 min 12 s (28 min 15 s of it in Yosys), peak memory 2.2 GB |
+| s3 override kill | +2,644.9 ps |
+| s3 override restore of history, folds and return stack | +1,794.8 ps |
+| s3 override into the arbiter PC | +1,357.6 ps |
+| Flush refold | +2,387.4 ps |
+| s1 fold update and outgoing bits | +1,534.8 and +1,814.4 ps |
+| u2 tagged training and other training | +964.3 and +964.3 ps |
+| Write-buffer row compares, FTQ flush and free, registers | +1,014.7, +1,553.9 and +1,186.4 ps |
+| Run time | 34 min 10 s (27 min 5 s of it in Yosys, at 1.2 GB) |
 
 No path has negative slack, so no RTL change or timing exception was
 needed. These figures have no wire delay and an ideal clock. They are not
-sign-off figures, and the routed unit figures below are. The run shared
-the machine with two layouts and the two-core CI run.
+sign-off figures, and the routed unit figures below are. The run had
+three cores of a machine that ran a unit layout and test builds beside it.
 
 The flow maps each large module on its own (`SYNTH_HIERARCHICAL = 1` in
 `syn/config.mk`). Over the flattened design, ABC took nearly all of a
@@ -313,21 +312,25 @@ repeats this run.
 |---|---|---|
 | Reset | `bpu_ready` high 3 cycles after `rst_n`, every control output known | the same |
 | `ID` read, sweep polled through `STATUS` | `ID` correct, sweep ended by cycle 1,037 | the same |
-| Restarts of threads 0 to 3, presented in cycles 1,038 to 1,041 | no check failed | 29 history bits of thread 0 unknown from cycle 1,040, and 16 of thread 1 from cycle 1,041 |
-| 1,500 cycles of traffic | every check passed, every control output known in every cycle | fetch-target payload unknown in cycle 1,070 (slot direction, taken, end offset, next PC), `ft_valid` unknown from cycle 1,077 |
-| Blocks delivered, dropped and retired per thread | 250, 249, 250 and 254 delivered, 5 to 15 dropped by flushes, 219 to 227 retired | 3 to 5 delivered, 3 retired, when traffic stopped at the tenth error |
-| Counters at the end | retired instructions and conditional mispredicts as executed, `PROTO_ERR` and `STATUS` zero, no training packet dropped, 126 overrides | thread 3 counters, `DROPPED` and `OVERRIDES` unknown |
-| Unknown idle inputs, clock edges | 2,121 resolve, 2,382 flush, 4 restart, 1,639 retire, 1,813 APB | 1,078 resolve, 1,070 flush, 4 restart, 1,070 retire, 400 APB |
-| Result | pass in 2,597 cycles | fail, 85 errors, run ended in cycle 1,140 |
-| Run time | 25 s for the whole target | 496 s of simulation, 9 min 53 s for the whole target, at most 3.1 GB |
+| 1,500 cycles of traffic after the four restarts | every check passed, every control output known in every cycle | the same |
+| Blocks delivered, dropped and retired per thread | 250, 249, 250 and 254 delivered, 5 to 15 dropped by flushes, 219 to 227 retired | the same |
+| Counters at the end | retired instructions and conditional mispredicts as executed, `PROTO_ERR` and `STATUS` zero, no training packet dropped, 126 overrides | the same |
+| Unknown inputs during traffic, clock edges | 1,094 idle resolve, 1,355 idle flush, 4 restart, 612 idle retire, 1,468 idle APB, 418 resolve and 130 replay or not-a-branch flush fields | the same |
+| Result | pass in 2,597 cycles | pass in 2,597 cycles |
+| Run time | 25 s for the whole target | 759 s of simulation, 13 min 29 s for the whole target |
 
-The netlist run shared its core with other work, so its run time is an
-upper bound. The unknown history bits come from X-pessimism of the cell
-simulation, and the design computes known values there (Known issue 14).
-A copy of the testbench that drives zeros on the ignored fields of a
-restart, and is otherwise unchanged, passes on this netlist in 2,597
-cycles with the RTL's figures. So no other ignored input reached a
-control output or a checked value. No make target repeats that run.
+The netlist run had one core of its own. The netlist that `make synth`
+gave before the top level passed zeros for the ignored fields of a
+restart failed this test. The restart of thread 0, with its handle,
+offset, type, compressed flag and taken unknown, left 29 bits of the
+thread's history buffer unknown two cycles later, and the unknown bits
+reached `ft_valid` about 40 cycles after that. This was X-pessimism of
+the cell simulation, not a path from an ignored input into the state. A
+one-off Yosys `sat` run on the 355 cells in front of one of those flops,
+with the known inputs of that cycle fixed, proved its D input 0 (the
+cleared value) for every value of the 44 unknown inputs. So hc_bpu_top
+now hands hc_ftq zeros for the handle, offset and branch fields of a
+restart. No make target repeats the `sat` run.
 
 The previous netlist failed this test after the sweep, even with the
 idle inputs held known, because unknown read data of the never-written
@@ -355,7 +358,7 @@ not get through the platform's cell models at 276,000 instances, so
 `syn/gates_top.sh` has Yosys read the flow's WC Liberty files with
 `read_liberty -ignore_miss_func`, which turns every cell into its logic
 function, read the netlist with the RAM macros as black boxes, flatten it
-and write it out as plain gates and flops (595,457 of them). The macros
+and write it out as plain gates and flops (603,692 of them). The macros
 run on the models of `rtl/hc_bpu_macros.f`, as in every other build.
 
 On the netlist of `make synth` on this tree, both tests pass with every
@@ -363,15 +366,17 @@ netlist output equal to the RTL's in every cycle:
 
 | Step or test | Cycles | Result | Run time | Peak memory |
 |---|---|---|---|---|
-| Yosys cell-function copy | | | 4 min 3 s | 6.0 GB |
-| Verilator build at `-O0` | | | 9 min 21 s | 3.3 GB |
-| `four_thread_c`, seed 4 | 24,531 | pass | 1 min 46 s | |
-| `reset_traffic`, seed 11 | 16,740 | pass | 1 min 12 s | |
+| Yosys cell-function copy | | | 4 min 28 s | 6.0 GB |
+| Verilator build at `-O0` | | | 10 min 15 s | 3.4 GB |
+| `four_thread_c`, seed 4 | 24,531 | pass | 1 min 30 s | |
+| `reset_traffic`, seed 11 | 16,740 | pass | 1 min 3 s | |
+
+The whole target took 16 min 24 s on two cores of its own.
 
 With a renamed copy of the RTL in the netlist's place
 (`HC_NETLIST=rtl make gates-top`), which checks the harness itself, both
-tests pass. To see the comparison fail on the real netlist, we edited a
-copy of its cell-function netlist by hand so that bit 1 of `ft_next_pc`
+tests pass. To see the comparison fail on a real netlist, we edited a
+copy of the cell-function netlist of the previous tree by hand so that bit 1 of `ft_next_pc`
 is inverted on every block whose next PC has bits 6:1 equal to 0x2a, and
 ran `four_thread_c` on it with the same build settings. It stopped at the
 first such block, in cycle 1,181 (RTL 0x10054, netlist 0x10056). No make
@@ -597,28 +602,14 @@ a weakness that a test, review or probe found, with its reason.
     while a packet computed from the old record is still in the write
     buffer, so that packet's useful write can set the bit again. The
     specification allows it and the model follows it.
-14. `make gates` fails on the netlist of `make synth`. The restart of
-    thread 0, presented in cycle 1,038 with its handle, offset, type,
-    compressed flag and taken unknown, leaves 29 bits of the thread's
-    history buffer unknown from cycle 1,040 (16 bits of thread 1 one
-    cycle later). The unknown bits reach the folds in cycle 1,060, the
-    fetch-target payload in cycle 1,070 and `ft_valid` from cycle 1,077.
-    This is X-pessimism of the four-state cell simulation, not a path
-    from an ignored input into the state. We took the 355 cells that
-    drive the D input of one of those flops (`g_thread[0].history[105]`
-    of hc_ghr) back to flops and ports, fixed the inputs that were known
-    in that cycle to their simulated values, and Yosys `sat` proved the
-    D input 0, the cleared value, for every value of the 44 unknown
-    inputs (the restart offset, type and taken, the checkpoint head and
-    block slots that hc_ftq passes with the repair, and the idle s1 and
-    s3 push fields). The same holds for `g_thread[1].history[145]`. The
-    unknown value arises at a NOR2 whose two inputs both depend on the
-    restart offset and the block slots and are never 0 together, and it
-    needs the offset, the checkpoint head and the slot valids unknown
-    together. A copy of the testbench with known restart fields passes.
-    `make gates-rtl` passes on the RTL, but Verilator simulates two
-    states (see 8), so the top-level tests drive random known values on
-    idle inputs and no top-level test drives unknown values on them.
+14. Only `make gates` and `make gates-rtl` drive unknown values on the
+    inputs that the block ignores, on one small program and 1,500 cycles
+    of traffic. The top-level tests run in Verilator, which simulates two
+    states (see 8). The netlist passes because hc_bpu_top hands hc_ftq
+    zeros for the ignored fields of a restart. Without them, the cell
+    simulation made history bits unknown through gates whose other inputs
+    drop the unknown value (Gate-level tests), and other such places may
+    exist that this traffic does not reach.
 15. No timing with wires covers the paths between units. `make synth`
     times the full-size design at the slow corner for setup only, with
     ideal wires and an ideal clock, and the unit layouts check a path
