@@ -1005,12 +1005,12 @@ no data file.
      - Total
      - Share
    * - Lines
-     - 836
-     - 836
+     - 839
+     - 839
      - 100%
    * - Branches
-     - 431
-     - 432
+     - 437
+     - 438
      - 99.8%
 
 The branch not taken is the ``then`` arm at ``hc_upd_tage_slot.v`` line

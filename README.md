@@ -491,7 +491,7 @@ are in `doc/verification.rst`.
 |---|---|---|
 | Top-level tests, bit-exact against the model | 99 passed, 2 known failures (Known issue 1) | `dv/run_tests.sh`, part of `make test` |
 | Unit tests (hc_ghr, hc_ftq, hc_upd, hc_upd_tage) and model self-test | 10, 15, 22, 17 and 34 passed | `make test` |
-| RTL line and branch coverage over the top-level tests | 836 of 836 lines, 431 of 432 branches, every cover point hit | `make coverage` |
+| RTL line and branch coverage over the top-level tests | 839 of 839 lines, 437 of 438 branches, every cover point hit | `make coverage` |
 | Toggle coverage of the modules that are mostly continuous logic, gated at 90% | hc_btb_slots 99.4%, hc_ghr_fold_push 100%, hc_ghr_fold_tree 100%, hc_ras_restore 100%, hc_tage_hash 100%, hc_tage_pred 99.6%, hc_upd_tage 95.2%, hc_upd_tage_slot 98.1%, with the constant bits listed in `dv/tb/toggle_exclusions.txt` left out | `make coverage` |
 | Formal proofs (arbiter, write buffer and wait bound, history and folds at a 32-bit buffer, return stacks, FTQ at eight entries) | unbounded, k-induction, all passed | `make formal` |
 | Mutants (48 deliberate one-line faults) | 36 killed, 10 proved equivalent, 2 waived | `make mutants` |
