@@ -70,14 +70,27 @@ lint: $(FILELIST) $(MACRO_FILELIST)
 	  $(SLANG_LINT) -DSYNTHESIS $$args --top $$unit -f $(FILELIST) -f $(MACRO_FILELIST) || exit 1; \
 	done
 
+# Yosys 0.69 with slang died once by SIGSEGV in make elab on a tree that then
+# passed 55 runs in a row, so a Yosys run killed by a signal is started once
+# more, with a message. A second such death, or any other error, fails.
+ELAB_YOSYS = elab_yosys() { \
+	  TMPDIR=/tmp yosys -q -p "$$1"; status=$$?; \
+	  if [ $$status -gt 128 ]; then \
+	    echo "elab: yosys died by signal $$((status - 128)), running it once more"; \
+	    TMPDIR=/tmp yosys -q -p "$$1"; status=$$?; \
+	  fi; \
+	  return $$status; \
+	}
+
 elab: $(FILELIST) $(MACRO_FILELIST)
 	$(call require,yosys)
-	TMPDIR=/tmp yosys -q -p "read_slang -I$(INCLUDE) -f $(FILELIST) --top $(TOP); \
-	  hierarchy -check -top $(TOP); $(ELAB_CHECKS)"
-	@builds=$$($(PNR_BUILDS)) || exit 1; \
+	@$(ELAB_YOSYS); \
+	elab_yosys "read_slang -I$(INCLUDE) -f $(FILELIST) --top $(TOP); \
+	  hierarchy -check -top $(TOP); $(ELAB_CHECKS)" || exit 1; \
+	builds=$$($(PNR_BUILDS)) || exit 1; \
 	echo "$$builds" | while read -r unit args; do \
 	  echo "elab: $$unit $$args"; \
-	  TMPDIR=/tmp yosys -q -p "read_slang -I$(INCLUDE) -DSYNTHESIS $$args -f $(FILELIST) -f $(MACRO_FILELIST) \
+	  elab_yosys "read_slang -I$(INCLUDE) -DSYNTHESIS $$args -f $(FILELIST) -f $(MACRO_FILELIST) \
 	    $(addprefix --blackboxed-module ,$(MACROS)) --top $$unit; \
 	    hierarchy -check -top $$unit; $(ELAB_CHECKS)" || exit 1; \
 	done

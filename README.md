@@ -631,3 +631,8 @@ a weakness that a test, review or probe found, with its reason.
     and M048 was changed after the draw from top-level tests to the
     testbenches of their units, which also fail on those faults and run
     in about a minute.
+18. Yosys 0.69 with slang died once by SIGSEGV in `make elab`, in a
+    `.ci/run` on all eight cores, on a tree that then passed `make elab`
+    55 times in a row (40 of them eight at a time). The cause was not
+    found. `make elab` now starts a Yosys run that dies by a signal once
+    more and says so, and a second such death fails it.
