@@ -352,7 +352,10 @@ The verdicts below come from the last two runs of the whole table
 ccache. On two cores (``taskset -c 0,1``) it took 36 min (2,151 s) with two
 jobs, while the other six cores of the machine ran a synthesis and two
 layouts, and on all eight cores it took 7 min 27 s (447 s). Both gave the
-verdicts below.
+verdicts below, and so did two later runs on the tree with the current
+test scripts: 919 s with five jobs (``taskset -c 0-4``) and 979 s on all
+eight cores of an otherwise idle machine, where every row took about
+twice its time of the 447 s run for a reason we did not find.
 
 Each mutant copy is built with its Verilated code split into small files
 (``--output-split``, ``--output-split-cfuncs``), so ccache recompiles only

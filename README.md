@@ -99,28 +99,29 @@ recompiles only the files that its fault changed, and the copy's
 testbench is built once for all the tests of its row. A mutant's
 top-level tests stop at their first failure that is not a known failure.
 
-A clean clone with an empty `HOME` passed `.ci/run` in 59 minutes on two
-cores, measured with
+A clean clone of this tree with an empty `HOME` passed `.ci/run` on all
+eight cores of an otherwise idle machine in 28 minutes 24 seconds,
+measured with
 
     git clone <repository> ci && cd ci
-    env HOME=$(mktemp -d) taskset -c 0,1 .ci/run
+    env HOME=$(mktemp -d) .ci/run
 
 It ended with 198 passed, 0 failed and 2 known failures, every proof
 passed, coverage met, and 36 mutants killed, 10 proved equivalent and 2
-waived. `make mutants` took 36 minutes of it. The other six cores of the
-machine were busy with a synthesis and two layouts during that run. It
-ran on an earlier tree whose RTL differs from this one only in a header
-comment. Since then one property of the checker `hc_chk_push` was
-dropped and a lint waiver removed. The random generators of the hc_ftq
-and hc_upd testbenches now share one step function per testbench, with
-the same sequences, and `dv/run_tests.sh`, `scripts/coverage.py`, the
-sign-off scripts and the documents were edited. The same command without
-`taskset`, on all eight cores with the layouts paused, took 17 minutes
-(`make mutants` 7 minutes 27 seconds) with the same results, on a tree
-that differs from this one only in documents and a comment. ccache was
-already installed there, so `.ci/run` skipped its apt step. Both runs
-predate `make gates-rtl`, which took 25 s on one core on its own and
-runs beside `make lint`.
+waived. `make mutants` took 979 s of it. Every mutant row took about
+twice as long as in an eight-core run of an earlier tree (447 s for
+`make mutants`, 16 minutes 47 seconds in all, with two layouts paused),
+and we did not find why. With `taskset -c 0-4` (five cores, the other
+three running the gate-level tests) a tree that lacked only the last
+gate-level stimulus and the Yosys rerun of `make elab` took 28 minutes
+8 seconds with the same results (`make mutants` 919 s).
+
+On two cores (`taskset -c 0,1`), `.ci/run` took 59 minutes on an
+earlier tree, with the same results, while the other six cores ran a
+synthesis and two layouts. `make mutants` took 36 minutes of it. That
+tree lacked `make gates-rtl` (25 s on one core, beside `make lint`), the
+lint and elaboration of the layout sizes (a few seconds) and the newer
+result checks, and was not measured again on two cores.
 
 Sign-off runs outside CI and takes hours:
 
