@@ -263,8 +263,12 @@ first_failure() {
 }
 
 # Selection
-echo | grep -q -E -e "$filter" 2>/dev/null
-if [ $? -eq 2 ]; then
+# grep exits 2, not 1, on a pattern it cannot read
+valid_pattern() {
+  echo | grep -q -E -e "$1" 2>/dev/null
+  [ $? -ne 2 ]
+}
+if ! valid_pattern "$filter"; then
   echo "dv/run_tests.sh: '$filter' is not a valid grep -E pattern"
   echo "0 passed, 1 failed"
   exit 1
@@ -291,9 +295,7 @@ all_names=" mpki_suite ${tests[*]%%|*} "
 if [ -f "$known_list" ]; then
   while IFS=$'\t' read -r name pattern reason extra; do
     [[ -z $name || $name == \#* ]] && continue
-    echo | grep -q -E -e "$pattern" 2>/dev/null
-    grep_status=$?
-    if [ -z "$pattern" ] || [ -z "$reason" ] || [ -n "$extra" ] || [ $grep_status -eq 2 ] ||
+    if [ -z "$pattern" ] || [ -z "$reason" ] || [ -n "$extra" ] || ! valid_pattern "$pattern" ||
         [[ $all_names != *" $name "* ]]; then
       echo "dv/run_tests.sh: bad line for '$name' in $known_list"
       echo "0 passed, 1 failed"
