@@ -148,6 +148,40 @@ Port            Width  Meaning
 ``rt_count``    5      Instructions of the block that retired (0 to 16)
 ==============  =====  ===========================================================
 
+Indirect-target predictor port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These ports connect by name to the indirect-target predictor (indirect-target
+predictor interface). Their values are defined in the specification, section
+Indirect-target predictor port. Every output comes from a flop or from the
+s1 block's registered state through the thread multiplexer. With the
+predictor absent, ``itp_hit`` and ``itp_target`` are tied low.
+
+===================  ===  =====  ==========================================================
+Port                 Dir  Width  Meaning
+===================  ===  =====  ==========================================================
+``itp_lk_valid``     out  1      A block is in s1 (tagged tables read)
+``itp_lk_tid``       out  2      Thread of the s1 block
+``itp_lk_pc``        out  47     Start PC of the s1 block, ``pc[47:1]``
+``itp_lk_fold``      out  238    The thread's pre-block folded histories
+``itp_lk_path``      out  16     The thread's pre-block path history
+``itp_hit``          in   1      The predictor has a target for the s3 block
+``itp_target``       in   47     The predictor's target, ``pc[47:1]``
+``itp_al_valid``     out  1      The s3 block is written into the FTQ
+``itp_al_tid``       out  2      Thread
+``itp_al_handle``    out  6      Handle
+``itp_al_ind``       out  1      The final block ends at an indirect slot
+``itp_al_ovr``       out  1      The block has an indirect override
+``itp_al_target``    out  47     Final next PC, ``pc[47:1]``
+``itp_rt_valid``     out  1      The FTQ processes a retire without protocol error (u1)
+``itp_rt_tid``       out  2      Thread
+``itp_rt_handle``    out  6      Handle
+``itp_oc_valid``     out  1      Outcome of the retire exported two cycles earlier (u3)
+``itp_oc_ind``       out  1      The kept range ends at an executed indirect branch
+``itp_oc_misp``      out  1      The flush record is a mispredict of type 4 or 5
+``itp_oc_target``    out  47     Its redirect PC, ``pc[47:1]``, zero otherwise
+===================  ===  =====  ==========================================================
+
 APB
 ~~~
 

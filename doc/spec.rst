@@ -171,6 +171,11 @@ delta::
    target[20:1]  = slot target bits
    target[0]     = 0
 
+Delta code 10 marks an indirect slot (type 4 or 5) whose target lies out
+of the BTB's reach. Its target is the start of the next window,
+``{pc[47:5] + 1, 5'b0}``, and the indirect-target predictor can replace it
+in s3 (section Indirect-target predictor port).
+
 The slots of the block are the slots in the window whose offset is at
 most the end offset. These are the slots reported at the fetch-target
 port, in offset order. The offset, type and direction fields of a slot
@@ -424,6 +429,14 @@ The flush record decides the BTB write. Let ``o``, ``type``, ``rvc``,
 ``target[47:21] - start_pc[47:21]``, computed modulo 2^27, is 0, 1 or
 2^27-1 (delta 00, 01 or 11).
 
+A taken record of type 4 or 5 whose target is not storable is stored as a
+*far* slot: delta 10 and target bits zero. Every rule below treats it as
+storable with those delta and target bits, and compares a slot's target
+as its delta and target bits. A far slot whose record repeats with
+another far target is therefore not written again. Other types are never
+stored with delta 10, since direct jumps, calls and branches always
+reach their targets and returns are predicted by the return stacks.
+
 Not-a-branch record
    If the window way exists and a valid slot at offset ``o`` is in its
    view, that slot's valid bit is cleared (mask: the slot's valid bit).
@@ -435,7 +448,8 @@ Mispredict record, slot at ``o`` exists in the window way's view
    target differ from the slot's (target rebuilt as in s1), then type,
    compressed flag, delta and target bits are written if the target is
    storable (mask: those four fields), and the slot's valid bit is
-   cleared if it is not (mask: the valid bit). Returns are retargeted
+   cleared if it is not (mask: the valid bit). The comparison for a far
+   target is against delta 10 and target bits zero. Returns are retargeted
    like any other type, so that they still predict well with
    ``CTRL.RAS_EN`` clear.
 
@@ -526,6 +540,65 @@ place is free from the next cycle. A write therefore never meets a read
 of the same row, and reads never see the buffer. The wait for a read is
 bounded as described in section Tagged tables, Write buffer (tagged
 tables), which applies to the BTB and bimodal writes too.
+
+Indirect-target predictor port
+------------------------------
+
+The BPU exports its s1 lookup, its allocations and its retired blocks to
+the indirect-target predictor (hc_itp, specified in the indirect-target
+predictor specification) and takes the predictor's target in s3. The
+ports are listed in the BPU interface, section Indirect-target predictor
+port. With ``itp_hit`` held low the BPU behaves as without the predictor,
+apart from the far slots of section BTB update.
+
+Lookup export (s1)
+   In every cycle in which the tagged tables are read (a block in s1,
+   including one killed in that cycle), the BPU drives ``itp_lk_valid``
+   high with the block's thread, start PC, the thread's pre-block folded
+   histories (the vector that hc_tage hashes) and path history.
+
+Indirect end (s2)
+   The final block *ends at an indirect slot* when it is taken and its
+   taken slot has type 4 or 5. This flag is registered with the final
+   block at the end of s2.
+
+Target and override (s3)
+   For a block in s3 that ends at an indirect slot while ``itp_hit`` is
+   high, the final next PC is ``itp_target``, and the block has an
+   *indirect override* when ``itp_target`` differs from the final next PC
+   of s2 (the BTB target, the return-stack top, or the next window for a
+   far slot). A block with a TAGE override, an indirect override or both
+   is overridden once, exactly as in section Override (s3): same kill,
+   history and return-stack restore, ``OVERRIDES`` increment and
+   two-cycle cost, with the final next PC as the thread's next PC. The
+   final block's end, slots and history bits do not change, because only
+   the target differs. A flush repair of the thread in s3 wins over
+   either kind, and the block is killed. The payload written into the FTQ
+   carries the final next PC.
+
+Allocation export (s3)
+   When the s3 block is written into the FTQ, ``itp_al_valid`` is high
+   with its thread, handle, the ends-at-indirect flag, the indirect
+   override flag (set for an indirect override whether or not the block
+   also has a TAGE override) and the final next PC.
+
+Retire export (u1)
+   In the cycle in which the FTQ processes a retire without protocol
+   error (u1), ``itp_rt_valid`` is high with its thread and handle.
+
+Outcome export (u3)
+   Two cycles later ``itp_oc_valid`` is high, from flops loaded at the
+   end of u2, with the block's outcome:
+
+   * ``itp_oc_misp`` is set when the flush record is a mispredict of type
+     4 or 5, and ``itp_oc_target`` is then its redirect PC (zero
+     otherwise),
+   * ``itp_oc_ind`` is set when ``itp_oc_misp`` is set, or when the block
+     has no flush record and the final block ended at an indirect slot.
+
+   A block with a flush record of another kind or type has
+   ``itp_oc_ind`` clear, because its kept range does not end at an
+   executed indirect branch.
 
 Tagged tables
 -------------

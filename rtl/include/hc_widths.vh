@@ -45,4 +45,13 @@
 `define HC_TAGE_ROW_ALL_W    (`HC_TAGE_TABLES * `HC_TAGE_ROW_W)
 `define HC_TAGE_DATA_ALL_W   (`HC_TAGE_TABLES * `HC_TAGE_DATA_W)
 
+// Indirect-target predictor
+`define HC_ITP_TABLES        5
+`define HC_ITP_ROWS          512
+`define HC_ITP_IDX_W         9
+`define HC_ITP_ENTRY_W       64
+`define HC_ITP_RECORD_W      274
+`define HC_ITP_IDX_ALL_W     (`HC_ITP_TABLES * `HC_ITP_IDX_W)
+`define HC_ITP_ENTRY_ALL_W   (`HC_ITP_TABLES * `HC_ITP_ENTRY_W)
+
 `endif
