@@ -167,9 +167,10 @@ Lookup read and aging-sweep write on one row of a table          The write goes.
                                                                  miss in that table.
 Buffered write and aging-sweep write for one table               The table's priority bit decides, and flips.
 Training read and allocation of one handle                       The allocation wins: the record is written and its
-                                                                 valid bit set. The BPU never presents this, because
-                                                                 a handle it frees is allocated the next cycle at
-                                                                 the earliest.
+                                                                 valid bit set, and the training finds the record
+                                                                 invalid and counts ``NO_RECORD``. The BPU never
+                                                                 presents this, because a handle it frees is
+                                                                 allocated the next cycle at the earliest.
 Two trainings of one handle without an allocation between        The second finds the record invalid, trains nothing
                                                                  and counts ``NO_RECORD``.
 TAGE override and indirect override of one block                 One override (BPU specification).

@@ -91,9 +91,10 @@ the highest number and the alternate ``A`` the next hitting table below it
 * Otherwise the predicted target is the provider's, or the alternate's
   when the provider's ``conf`` is 0 and an alternate exists.
 
-The hit, masked by the lookup's enable bit, and the predicted target
-(zero without a hit) are registered at the end of i2 and drive the BPU in
-i3. The rest of the lookup is registered alongside for the record.
+The hit, masked by the lookup's enable bit, and the predicted target are
+registered at the end of i2 and drive the BPU in i3. The target is zero
+whenever the registered hit is low, including a lookup with the enable
+bit clear. The rest of the lookup is registered alongside for the record.
 
 Records (i3)
 ------------
@@ -123,7 +124,8 @@ IND      1       the block ends at an indirect slot
 Field positions are in the include file (``HC_IR_*``). A record also has a
 valid bit in a flop, cleared by reset. The allocation sets it to the
 lookup's valid bit. A training read of the handle clears it. When both
-meet on one handle in one cycle, the allocation wins. A record is
+meet on one handle in one cycle, the allocation wins: the record is
+written and valid, and the training finds it invalid. A record is
 therefore trained at most once per allocation, and never before it.
 
 Training
