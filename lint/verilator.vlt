@@ -5,6 +5,7 @@
 // The match on the message is needed because an inline lint_on after an
 // include in another file overrides a plain file waiver.
 lint_off -rule UNUSEDPARAM -file "*rtl/include/hc_params.vh" -match "Parameter is not used: 'HC_*"
+lint_off -rule UNUSEDPARAM -file "*rtl/include/hc_itp_params.vh" -match "Parameter is not used: 'HC_*"
 
 // APB4 protection
 // PPROT is ignored, every access is treated alike.

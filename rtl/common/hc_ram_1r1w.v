@@ -4,7 +4,8 @@
 // HC_ASAP7 defined, arrays over 4,096 bits are tiled onto fakeregfile_128x64 or
 // fakeregfile_64x64 macros, and every other array is behavioral and powers up
 // random in simulation. A read and a write of one address in the same cycle
-// return undefined data. The units never do this, so we spend no logic on it.
+// return undefined data. We spend no logic on it here, and a caller that lets
+// the two meet bypasses the written data itself.
 module hc_ram_1r1w #(
     parameter integer DEPTH  = 64,
     parameter integer WIDTH  = 64,
