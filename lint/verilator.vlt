@@ -10,6 +10,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/include/hc_itp_params.vh" -match "Paramet
 // APB4 protection
 // PPROT is ignored, every access is treated alike.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/core/hc_regs.v" -match "*apb_pprot*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/core/hc_itp_regs.v" -match "*apb_pprot*"
 
 // Macro column padding
 // The last 64-bit macro column is only partly used when the width is not a multiple of 64.
