@@ -3,6 +3,8 @@
 TOP            = hc_bpu_top
 FILELIST       = rtl/hc_bpu.f
 MACRO_FILELIST = rtl/hc_bpu_macros.f
+ITP_TOP        = hc_itp_top
+ITP_FILELIST   = rtl/hc_itp.f
 INCLUDE        = rtl/include
 
 require = $(if $(shell command -v $(1) 2>/dev/null),,$(error $(1) is not on PATH))
@@ -43,8 +45,8 @@ MACROS = $(basename $(notdir $(filter %.v,$(shell cat $(MACRO_FILELIST)))))
 .PHONY: help lint elab test ci
 
 help:
-	@echo "make lint   Verilator -Wall and slang on the default and macro builds and on each unit at its layout size"
-	@echo "make elab   Yosys elaboration of the default build and of each unit at its layout size, fails on latches, loops, undriven or multiply driven nets"
+	@echo "make lint   Verilator -Wall and slang on the default and macro builds of the BPU and the indirect-target predictor and on each unit at its layout size"
+	@echo "make elab   Yosys elaboration of the default builds of the BPU and the indirect-target predictor and of each unit at its layout size, fails on latches, loops, undriven or multiply driven nets"
 	@echo "make test   model self-test, trace replay, unit testbenches and top-level tests, the last with coverage"
 	@echo "make coverage RTL line, branch and toggle coverage and the cover points of the top-level run, report in build/coverage/report.txt"
 	@echo "make ci     lint, elab, gates-rtl, test, formal, coverage and mutants, as run in CI"
@@ -56,13 +58,17 @@ help:
 	@echo "make gates-top top-level tests with the synthesized netlist beside the RTL, logs in build/gates_top"
 	@echo "make pnr    gates, then ORFS place and route of every unit, summary in build/pnr/summary.txt"
 
-lint: $(FILELIST) $(MACRO_FILELIST)
+lint: $(FILELIST) $(ITP_FILELIST) $(MACRO_FILELIST)
 	$(call require,verilator)
 	$(call require,slang)
 	$(VERILATOR_LINT) -f $(FILELIST)
 	$(VERILATOR_LINT) +define+HC_ASAP7 -f $(FILELIST) -f $(MACRO_FILELIST)
 	$(SLANG_LINT) --top $(TOP) -f $(FILELIST)
 	$(SLANG_LINT) --top $(TOP) -DHC_ASAP7 -f $(FILELIST) -f $(MACRO_FILELIST)
+	$(VERILATOR_LINT) -f $(ITP_FILELIST)
+	$(VERILATOR_LINT) +define+HC_ASAP7 -f $(ITP_FILELIST) -f $(MACRO_FILELIST)
+	$(SLANG_LINT) --top $(ITP_TOP) -f $(ITP_FILELIST)
+	$(SLANG_LINT) --top $(ITP_TOP) -DHC_ASAP7 -f $(ITP_FILELIST) -f $(MACRO_FILELIST)
 	@builds=$$($(PNR_BUILDS)) || exit 1; \
 	echo "$$builds" | while read -r unit args; do \
 	  echo "lint: $$unit $$args"; \
@@ -82,11 +88,14 @@ ELAB_YOSYS = elab_yosys() { \
 	  return $$status; \
 	}
 
-elab: $(FILELIST) $(MACRO_FILELIST)
+elab: $(FILELIST) $(ITP_FILELIST) $(MACRO_FILELIST)
 	$(call require,yosys)
 	@$(ELAB_YOSYS); \
 	elab_yosys "read_slang -I$(INCLUDE) -f $(FILELIST) --top $(TOP); \
 	  hierarchy -check -top $(TOP); $(ELAB_CHECKS)" || exit 1; \
+	echo "elab: $(ITP_TOP)"; \
+	elab_yosys "read_slang -I$(INCLUDE) -f $(ITP_FILELIST) --top $(ITP_TOP); \
+	  hierarchy -check -top $(ITP_TOP); $(ELAB_CHECKS)" || exit 1; \
 	builds=$$($(PNR_BUILDS)) || exit 1; \
 	echo "$$builds" | while read -r unit args; do \
 	  echo "elab: $$unit $$args"; \
