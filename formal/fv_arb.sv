@@ -1,25 +1,28 @@
 // Arbiter grants against the eligibility, credit and stall rules, the next-PC
 // priority and the round-robin bound
+
+`include "hc_widths.vh"
+
 module fv_arb (
     input logic clk,
 
-    input logic        sweep_busy,
-    input logic [27:0] thread_entries,
-    input logic        valid_s1,
-    input logic [ 1:0] tid_s1,
-    input logic [47:1] next_pc_s1,
-    input logic        valid_s2,
-    input logic [ 1:0] tid_s2,
-    input logic        valid_s3,
-    input logic [ 1:0] tid_s3,
-    input logic        repair_valid,
-    input logic [ 1:0] repair_tid,
-    input logic [ 1:0] repair_kind,
-    input logic [47:1] repair_pc,
-    input logic        ovr_valid_s3,
-    input logic [ 1:0] ovr_tid_s3,
-    input logic [47:1] ovr_next_pc_s3,
-    input logic        grant_stall
+    input logic                            sweep_busy,
+    input logic [`HC_THREAD_ENTRIES_W-1:0] thread_entries,
+    input logic                            valid_s1,
+    input logic [                     1:0] tid_s1,
+    input logic [                    47:1] next_pc_s1,
+    input logic                            valid_s2,
+    input logic [                     1:0] tid_s2,
+    input logic                            valid_s3,
+    input logic [                     1:0] tid_s3,
+    input logic                            repair_valid,
+    input logic [                     1:0] repair_tid,
+    input logic [                     1:0] repair_kind,
+    input logic [                    47:1] repair_pc,
+    input logic                            ovr_valid_s3,
+    input logic [                     1:0] ovr_tid_s3,
+    input logic [                    47:1] ovr_next_pc_s3,
+    input logic                            grant_stall
 );
 
   `include "hc_params.vh"
@@ -29,7 +32,7 @@ module fv_arb (
 
   // The FTQ never holds more than 32 entries of one thread.
   always_comb begin
-    for (int t = 0; t < 4; t++) assume (thread_entries[7*t+:7] <= 7'd32);
+    for (int t = 0; t < 4; t++) assume (thread_entries[HC_FTQ_CNT_W*t+:HC_FTQ_CNT_W] <= 32);
   end
 
   logic        grant_valid_s0;
@@ -77,7 +80,7 @@ module fv_arb (
 
   always_comb begin
     for (int t = 0; t < 4; t++) begin
-      usage[t] = 8'(thread_entries[7*t+:7]) + 8'(valid_s1 && tid_s1 == t) +
+      usage[t] = 8'(thread_entries[HC_FTQ_CNT_W*t+:HC_FTQ_CNT_W]) + 8'(valid_s1 && tid_s1 == t) +
                  8'(valid_s2 && tid_s2 == t) + 8'(valid_s3 && tid_s3 == t);
       reserved[t] = usage[t] < 8'd8 ? 8'd8 : usage[t];
     end

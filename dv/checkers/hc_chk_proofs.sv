@@ -1,5 +1,7 @@
 // Concurrent versions of the formal properties, bound into the units
 
+`include "hc_widths.vh"
+
 // rst_n both resets the checker state and disables the properties
 /* verilator lint_off SYNCASYNCNET */
 
@@ -491,18 +493,18 @@ module hc_chk_arb (
     input logic clk,
     input logic rst_n,
 
-    input logic        sweep_busy,
-    input logic [27:0] thread_entries,
-    input logic        valid_s1,
-    input logic [ 1:0] tid_s1,
-    input logic        valid_s2,
-    input logic [ 1:0] tid_s2,
-    input logic        valid_s3,
-    input logic [ 1:0] tid_s3,
-    input logic        repair_valid,
-    input logic [ 1:0] repair_tid,
-    input logic [ 1:0] repair_kind,
-    input logic        grant_stall,
+    input logic                            sweep_busy,
+    input logic [`HC_THREAD_ENTRIES_W-1:0] thread_entries,
+    input logic                            valid_s1,
+    input logic [                     1:0] tid_s1,
+    input logic                            valid_s2,
+    input logic [                     1:0] tid_s2,
+    input logic                            valid_s3,
+    input logic [                     1:0] tid_s3,
+    input logic                            repair_valid,
+    input logic [                     1:0] repair_tid,
+    input logic [                     1:0] repair_kind,
+    input logic                            grant_stall,
 
     input logic       grant_valid_s0,
     input logic [1:0] grant_tid_s0
@@ -525,7 +527,7 @@ module hc_chk_arb (
 
   always_comb begin
     for (int t = 0; t < 4; t++) begin
-      usage[t] = 8'(thread_entries[7*t+:7]) + 8'(valid_s1 && tid_s1 == t) +
+      usage[t] = 8'(thread_entries[HC_FTQ_CNT_W*t+:HC_FTQ_CNT_W]) + 8'(valid_s1 && tid_s1 == t) +
                  8'(valid_s2 && tid_s2 == t) + 8'(valid_s3 && tid_s3 == t);
       reserved[t] = usage[t] < 8'd8 ? 8'd8 : usage[t];
     end

@@ -7,12 +7,15 @@
 // The s1 fast prediction of a thread's block is bypassed straight into the
 // s0 PC, so a thread can be granted back to back across taken BTB hits. An
 // override in s3 replaces both the bypass and the held PC of its thread.
+
+`include "hc_widths.vh"
+
 module hc_arb (
     input wire clk,
     input wire rst_n,
 
-    input wire        sweep_busy,
-    input wire [27:0] thread_entries,
+    input wire                            sweep_busy,
+    input wire [`HC_THREAD_ENTRIES_W-1:0] thread_entries,
 
     // blocks in flight
     input wire        valid_s1,

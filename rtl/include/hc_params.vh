@@ -4,7 +4,7 @@
 `include "hc_widths.vh"
 
 // Threads and addresses
-localparam integer HC_THREADS      = 4;
+localparam integer HC_THREADS      = `HC_THREADS;
 localparam integer HC_TID_W        = 2;
 localparam integer HC_VADDR_W      = `HC_VADDR_W;
 localparam integer HC_OFFSET_W     = 4;   // halfword offset in a 32-byte window
@@ -120,7 +120,7 @@ localparam integer HC_FTQ_ENTRIES      = 64;
 localparam integer HC_FTQ_IDX_W        = 6;
 localparam integer HC_FTQ_THREAD_MAX   = 32;
 localparam integer HC_FTQ_RESERVED     = 8;
-localparam integer HC_FTQ_CNT_W        = 7;
+localparam integer HC_FTQ_CNT_W        = `HC_FTQ_CNT_W;
 
 // Return stack
 localparam integer HC_RAS_DEPTH     = 16;

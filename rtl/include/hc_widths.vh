@@ -2,7 +2,8 @@
 `ifndef HC_WIDTHS_VH
 `define HC_WIDTHS_VH
 
-// Addresses and slots
+// Threads, addresses and slots
+`define HC_THREADS           4
 `define HC_VADDR_W           48
 `define HC_SLOTS             2
 
@@ -33,6 +34,7 @@
 `define HC_CKPT_W            144
 `define HC_SNAP_W            476
 `define HC_REC_W             58
+`define HC_FTQ_CNT_W         7
 
 // Packed groups
 // Slots, ways and tables sit side by side, number i at bits i*W.
@@ -44,5 +46,6 @@
 `define HC_TAGE_ENTRY_ALL_W  (`HC_TAGE_TABLES * `HC_TAGE_ENTRY_W)
 `define HC_TAGE_ROW_ALL_W    (`HC_TAGE_TABLES * `HC_TAGE_ROW_W)
 `define HC_TAGE_DATA_ALL_W   (`HC_TAGE_TABLES * `HC_TAGE_DATA_W)
+`define HC_THREAD_ENTRIES_W  (`HC_THREADS * `HC_FTQ_CNT_W)
 
 `endif
