@@ -167,7 +167,7 @@ ci:
 
 # Synthesis
 # Needs FLOW_HOME pointing at the OpenROAD flow scripts. Its run time is in
-# the README.
+# the sign-off document, section Synthesis.
 .PHONY: synth
 synth:
 	$(call require,yosys)

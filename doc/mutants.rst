@@ -292,11 +292,13 @@ Rows of the tagged-table units
 
 Eight rows (M031 to M038) were drawn in the tagged-table units once
 their tests passed. hc_ghr_fold_push has no candidate line, because its
-logic sits in declarations. The draw picked the line and fault of M027 a
-second time as M035, and the hc_ghr proof covers it the same way. M037
-widens the zero-extended decrement in a subtraction whose result is cut
-to the three-bit counter, so every result bit is unchanged, and it is
-proved equivalent. The other six are killed by their tests.
+logic sits in declarations. Its folds are checked by the fold checker in
+every top-level test, by the hc_ghr unit testbench and by the ``ghr``
+proof. The draw picked the line and fault of M027 a second time as M035,
+and the hc_ghr proof covers it the same way. M037 widens the
+zero-extended decrement in a subtraction whose result is cut to the
+three-bit counter, so every result bit is unchanged, and it is proved
+equivalent. The other six are killed by their tests.
 
 Rows of the BTB and return-stack units
 --------------------------------------

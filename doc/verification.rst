@@ -643,6 +643,14 @@ other branch.
        again. Bit-exact against the model
      - S4
 
+``sweep_wait`` reaches the case of design review S15 only once. In its 19
+sweeps one sweep row waited both for reads and for a buffered write of
+its table. One thread in a one-window loop trains its tagged entries only
+until their counters saturate, so buffered writes to the table whose row
+it reads stay rare, and a run in which every oldest packet writes that
+table is not reached. The ``wbuf`` proof covers the bound for any
+sequence of requests.
+
 ``flush_grant`` (a flush and a grant of one thread in one cycle) runs
 with the tagged tables as it is. ``repair_latency`` requires the next
 grant of a thread running alone exactly two cycles after each of at
@@ -710,6 +718,95 @@ mispredicts 1,680 times, so it is no longer judged. The others have
 fewer (the ``period`` loops, ``sieve``, ``pair``, ``matmul`` and
 ``crc32`` fewer than 50). Their ratio is printed and marked as too few
 to judge, and they count in ``mpki_suite``, which is always judged.
+
+Target 2 per trace
+~~~~~~~~~~~~~~~~~~
+
+Each row comes from the test ``mpki_<trace>`` of ``make test`` on its own
+seed. The ratio is the design's MPKI over the reference's, and for a
+trace too small to judge the reference run's mispredictions are given in
+parentheses. Between seeds the ratio moves by about 2% at 2,000 reference
+mispredictions and by over 10% at a few hundred, which is why a trace
+needs 2,000 to be judged.
+
+==========  ===========  ==============  =====  ============
+Trace       Design MPKI  Reference MPKI  Ratio  Judged
+==========  ===========  ==============  =====  ============
+quicksort   56.03        55.91           1.00   yes
+strsearch   48.80        51.07           0.96   yes
+calls       25.42        46.84           0.54   yes
+bstree      39.48        39.09           1.01   yes
+heapsort    26.90        26.83           1.00   yes
+editdist    47.55        62.50           0.76   yes
+hashprobe   43.59        41.41           1.053  yes, missed
+lzpack      31.02        27.75           1.118  yes, missed
+ackermann   27.06        25.45           1.063  no (1,680)
+fnptr       18.28        18.09           1.01   no (1,417)
+interp      3.23         2.98            1.08   no (361)
+==========  ===========  ==============  =====  ============
+
+``mpki_lzpack`` and ``mpki_hashprobe`` fail and are listed as known
+failures. This is after two attempts. Before the BTB window-loop rule the
+same tests gave 1.10 and 1.036, and hashprobe, which passed on its own
+seed, ranged from 1.033 to 1.077 over seeds 1 to 4 in a sweep run by hand.
+The second attempt added the BTB window-loop rule and the allocation
+exception for a right new provider (specification, BTB update and
+Training of the tagged tables), which brought ackermann
+(``mpki_ackermann``) from 1.145 to 1.063 and made ``provider_t2`` pass,
+but left these two traces where they were.
+
+The split of the two gaps was measured once on an earlier tree, with a
+timed copy of the reference run that is not in the tree and that no make
+target repeats. That copy reproduced the design's MPKI within 2% and put
+87 to 96% of both gaps on BTB slot insertion at retire. A window with
+three branches keeps two of them, and after a replacement the next loop
+iteration is predicted two or three cycles after the flush, before the
+retired re-insertion reaches the BTB. In that copy, delayed tagged and
+bimodal training cost 12 to 42 mispredictions of the 270 to 300 on
+lzpack. The lzpack gap is now 324 mispredictions (3,077 against 2,753 in
+``mpki_lzpack``). In the same copy a per-thread overlay that lets lookups
+see a flushed taken branch before its write lands brought every judged
+ratio to 1.021 or less, but raised the suite MPKI by 6.7% (calls and
+editdist lose what the delay gives them), so it was not built.
+
+``ackermann`` reaches 1.063, above the 5% of target 2, but its reference
+run now mispredicts 1,680 times, below the 2,000 at which a trace is
+judged, so ``mpki_ackermann`` passes without judging it. Twelve of the
+twenty traces stay below 2,000 reference mispredictions and are judged
+only through the suite total.
+
+On ``calls`` and ``editdist`` the ratio mostly measures when slot
+replacements land. Their hot windows hold four and three branches, two of
+which keep replacing each other in one slot. The immediate-update model
+writes each replacement before the next block is predicted, so it misses
+both on every pass. It mispredicts all 2,532 conditionals of calls that
+it sees (``mpki_calls``), and an earlier run, whose log is not kept,
+counted 5,704 of the 6,078 mispredictions of editdist (``mpki_editdist``)
+as such misses. The design predicts the next block before the write
+lands, which hides half of them.
+
+Return mispredictions
+~~~~~~~~~~~~~~~~~~~~~
+
+The tests ``returns_on_<program>`` and ``returns_off_<program>`` of
+``make test`` give the return mispredictions over executed returns, with
+the return stacks on and off:
+
+=========  =======  ========  =========
+Program    Returns  Stack on  Stack off
+=========  =======  ========  =========
+calls      2,095    0.22      0.45
+fnptr      721      0.25      0.57
+quicksort  224      0.03      0.48
+ackermann  1,173    0.78      0.66
+=========  =======  ========  =========
+
+A BTB entry holds two branch slots per 32-byte window, so windows with
+more branches (in ``calls`` and ``ackermann``) keep evicting each other's
+slots. Most ackermann return mispredictions are returns that the BTB does
+not hold. The window at 0x10020 holds six branches and an entry keeps
+two, so the return at 0x10030 and the jump at 0x1003c keep replacing each
+other. The rest come from recursion deeper than 16.
 
 Bound checkers
 --------------
@@ -790,6 +887,18 @@ them.
      - The concurrent versions of the formal properties (section Formal
        proofs), with the override restore in ``hc_chk_ghr`` and
        ``hc_chk_ras`` and the empty grant cycle in ``hc_chk_arb``
+
+Verilator simulates two states, so the checkers' assertions against
+unknown values on the fetch-target payload and the APB read data cannot
+fire in the top-level tests. Unknown values at the ports are the job of
+the gate-level testbench (section Gate-level tests).
+
+The wait checker of hc_upd_wbuf is not wholly independent of its RTL. A
+few wire declarations of the unit were known from a search for its bound
+signal names when the checker was written, and the change of
+``hc_chk_wbuf`` for the shared tagged port was written with that RTL at
+hand. Every other checker, the model, the top-level testbench and the
+four unit testbenches were written without reading the RTL they check.
 
 The fold checker builds the thread's newest 640 bits from the buffer at
 ``head`` and adds them up in chunks of the fold width, so it costs a few
@@ -1033,8 +1142,14 @@ The unhit points of the gated modules are listed in the report (mostly
 bits 21:8 of the field masks of hc_upd_tage and a few wires of the
 allocation choice in hc_upd_tage_slot). They were not analysed one by
 one, because every gated module is above the gate. The modules outside
-the gate are reported too and were not analysed; the lowest is hc_regs
-at 64.2%.
+the gate are reported too and were not analysed. Their lines and branches
+are all covered, and the lowest toggle figures are hc_regs at 64.2%, then
+hc_upd_recent at 82.7%, hc_upd_age at 89.1% and hc_upd at 89.4%.
+
+The top-level test ``window_loop`` reaches neither exclusion of the BTB
+window-loop rule, because its program holds only conditional branches.
+Only the hc_upd unit testbench checks them, in its ``window_loop`` test
+and its random runs.
 
 Formal proofs
 -------------
@@ -1140,8 +1255,9 @@ checks them in real traffic.
 
 Run times are those of each job in an earlier run of ``make -j3 formal``
 on an eight-core machine with other builds running. That run took 7 min
-35 s in all, and its log is not kept. In the two CI runs of the README
-(``make formal`` inside ``.ci/run``), the longest proof, ``ghr``, took
+35 s in all, and its log is not kept. In the CI runs on two and on eight
+cores of Hogchoker-BPU sign-off (section Continuous integration,
+``make formal`` inside ``.ci/run``), the longest proof, ``ghr``, took
 8 min 35 s on two cores and 7 min 25 s on eight. ``make formal-<job>``
 runs a single job.
 
@@ -1179,6 +1295,9 @@ lengths must rise and lie between 4 and the buffer size less 4. The
 ``ras`` harness assumes that at most one s1 slot is taken. Both take the
 checkpoint fields as free inputs, so they prove the units for any
 checkpoint and not only the one the FTQ stores.
+The full-size history is checked only in simulation, where
+``hc_chk_folds`` and ``hc_chk_ghr`` hold the same properties in every
+cycle of every test.
 
 The ``wbuf`` harness enqueues the way ``hc_upd`` does, only packets with
 a write and only when the buffer holds fewer than four. The aging sweep

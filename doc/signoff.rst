@@ -1,0 +1,652 @@
+Hogchoker-BPU sign-off
+======================
+
+Hogchoker-BPU is signed off on ASAP7 at one 333 MHz clock (3,000 ps) with
+the OpenROAD flow scripts. We synthesize and time the full-size design,
+simulate its netlist from unknown state and beside the RTL, and place and
+route every unit on its own, because the top level is too large to lay out
+on our machine. Sign-off runs outside CI and takes hours. The figures on
+this page were measured on the RTL of release 1.0 unless a paragraph names
+an earlier tree.
+
+One RTL edit came after these runs. The width of the ``thread_entries``
+port of hc_arb is now written from the thread count and the FTQ count
+width (``HC_THREAD_ENTRIES_W``) instead of as a literal. Yosys elaborates
+the top level, in the default and in the ``HC_ASAP7`` build, to the same
+netlist text before and after that edit, which we compared once by hand.
+No make target repeats that comparison, and the sign-off runs were not
+repeated.
+
+Make targets
+------------
+
+Every sign-off target finds the flow scripts through ``$FLOW_HOME``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Target
+     - What it does
+   * - ``make synth``
+     - Synthesis of the full-size design, and slow-corner timing before
+       placement. It fails on negative setup slack.
+   * - ``make gates``
+     - The netlist of ``make synth`` from unknown state in Icarus, with
+       traffic on all four threads and unknown values on idle inputs
+       (``HC_NETLIST`` names another netlist)
+   * - ``make gates-top``
+     - Two top-level tests with the netlist of ``make synth`` beside the
+       RTL in Verilator, every output compared in every cycle
+       (``HC_NETLIST`` names another netlist)
+   * - ``make pnr``
+     - ``make gates``, then place and route of every unit (``HC_UNITS``
+       picks a subset, ``NUM_CORES`` sets the threads of each step)
+
+The flow's own make rules follow only the RTL files and the clock period.
+Each sign-off script therefore keeps a stamp in its work folder
+(``syn/work_folder.sh``) of the configuration, the SDC, the file list, the
+include files, the flow scripts, the platform files and the tool versions,
+and clears the folder when the stamp differs. A changed setting never
+reuses an old netlist or layout.
+
+Synthesis
+---------
+
+``make synth`` synthesizes the full-size design and times it at the slow
+corner with an ideal clock and ideal wires. On the RTL of release 1.0 it
+gave the figures below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Figure
+     - Value
+   * - Standard cells
+     - 276,584, and 47,942 buffers added by the flow's gain buffering
+       before timing
+   * - Macros
+     - 137 (124 fakeregfile_128x64, 13 fakeregfile_64x64)
+   * - Area
+     - 71,479 um² (33,605 standard cells, 37,874 macros)
+   * - Worst setup slack at 3.0 ns
+     - +964.3 ps (u2 training, from the write-buffer count to the u3
+       tagged valid), total negative slack 0
+   * - s1 to s0 loop, and the s1 BTB write enable
+     - +1,572.1 and +1,223.0 ps
+   * - s1 TAGE hash to tagged RAM address
+     - +1,815.6 ps
+   * - s2 TAGE compare and final block
+     - +1,807.9 ps
+   * - s3 override kill
+     - +2,644.9 ps
+   * - s3 override restore of history, folds and return stack
+     - +1,794.8 ps
+   * - s3 override into the arbiter PC
+     - +1,357.6 ps
+   * - Flush refold
+     - +2,387.4 ps
+   * - s1 fold update and outgoing bits
+     - +1,534.8 and +1,814.4 ps
+   * - u2 tagged training and other training
+     - +964.3 and +964.3 ps
+   * - Write-buffer row compares, FTQ flush and free, registers
+     - +1,014.7, +1,553.9 and +1,186.4 ps
+   * - Run time
+     - 34 min 10 s (27 min 5 s of it in Yosys, at 1.2 GB)
+
+No path has negative slack, so no RTL change or timing exception was
+needed. These figures have no wire delay and an ideal clock, so they are
+not sign-off figures in themselves. The routed figures of section Place
+and route are. The run had three cores of a machine that ran a unit layout
+and test builds beside it.
+
+Hierarchical mapping
+~~~~~~~~~~~~~~~~~~~~
+
+The flow maps each large module on its own (``SYNTH_HIERARCHICAL = 1`` in
+``syn/config.mk``). Over the flattened design, ABC took nearly all of a
+three-hour run. Both settings were synthesized by the flow of
+``make synth`` on the RTL of the previous tree, which lacks the registered
+training valid of this one. The flattened run used that tree's
+``syn/config.mk``, which did not set ``SYNTH_HIERARCHICAL`` yet. It now
+needs ``SYNTH_HIERARCHICAL = 0`` edited into ``syn/config.mk`` by hand, so
+no make target repeats it. The logs of both runs are not kept.
+
+=======================  ==============  =============  ==========  ===================  ===========
+Setting                  Standard cells  Buffers added  Area (um²)  Worst setup slack    Run time
+=======================  ==============  =============  ==========  ===================  ===========
+Flattened                248,858         41,128         68,101      +966 ps              about 3 h
+Each module on its own   275,783         48,016         71,456      +923.4 ps            1 h 36 min
+=======================  ==============  =============  ==========  ===================  ===========
+
+Both runs shared the machine with other jobs. Mapping each module on its
+own gives 11% more cells and 5% more area, which we did not trace to its
+causes, and keeps the worst slack positive, so we kept it. The cell counts
+are taken before the gain buffering, which the flow adds to the nets that
+Yosys leaves unbuffered (resets and the shared RAM address, data and mask
+nets).
+
+Gate-level tests
+----------------
+
+Both gate-level targets take the netlist that ``make synth`` writes. The
+testbenches and every check they make are described in the verification
+plan, section Gate-level tests.
+
+From unknown state
+~~~~~~~~~~~~~~~~~~
+
+``make gates`` simulates the netlist in Icarus with the platform's ASAP7
+cell models (``*RVT*.v`` and ``empty.v`` from
+``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and the macro models of
+``rtl/hc_bpu_macros.f``. Nothing is initialized, so every flop and every
+RAM word starts unknown. The testbench (``dv/gates/tb_gates.v``) holds
+``rst_n`` low with every valid and select low, reads ``ID``, polls
+``STATUS`` until the initialization sweep has ended, then restarts all
+four threads and runs 1,500 cycles of traffic on a small looping program,
+with fetch backpressure and holds, mispredicts, replays, and resolves and
+retires in order, so the tables are trained. It checks in every cycle that
+the control outputs ``bpu_ready``, ``ft_valid``, ``apb_pready`` and
+``apb_pslverr`` are known, and on every transferred block that the payload
+is known and the start PC is the expected one. At the end it reads the
+retired and mispredict counters, ``PROTO_ERR`` and ``STATUS``.
+
+During traffic, every input in the table below is unknown (every bit X) in
+each cycle that its row names, in which the interface specification lets
+the block ignore it. Known values are driven only while the valid or
+select is high. The resolve, flush and retire valids are held low, not
+unknown, until ``bpu_ready`` rises, although the interface ignores them
+until then.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Inputs
+     - Unknown while
+   * - ``rs_tid``, ``rs_handle``, ``rs_offset``, ``rs_type``, ``rs_rvc``,
+       ``rs_taken``, ``rs_target``
+     - ``rs_valid`` is low
+   * - ``fl_tid``, ``fl_kind``, ``fl_pc``
+     - ``fl_valid`` is low
+   * - ``rs_type``, ``rs_rvc``, ``rs_target``
+     - always, because the block ignores them
+   * - ``fl_handle``, ``fl_offset``, ``fl_type``, ``fl_rvc``, ``fl_taken``
+     - ``fl_valid`` is low, or the flush is a restart
+   * - ``fl_type``, ``fl_rvc``, ``fl_taken``
+     - the flush is a replay or not a branch
+   * - ``rt_tid``, ``rt_handle``, ``rt_count``
+     - ``rt_valid`` is low
+   * - ``apb_pwrite``, ``apb_paddr``, ``apb_pwdata``, ``apb_pstrb``
+     - ``apb_psel`` is low
+   * - ``apb_pprot``
+     - always, because the interface ignores it
+
+The test counts the clock edges during traffic at which each group of the
+table was unknown, and fails if one group never was or if any of the four
+restarts carried known fields. It also fails if a group had a known bit at
+any clock edge during traffic that its row names.
+
+``make gates-rtl`` runs the same testbench on the RTL in Icarus,
+four-state, with the macro models and with ``HC_ASAP7`` and ``SYNTHESIS``
+defined. It is part of ``make ci``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Phase
+     - RTL, ``make gates-rtl``
+     - Netlist of ``make synth``, ``make gates``
+   * - Reset
+     - ``bpu_ready`` high 3 cycles after ``rst_n``, every control output
+       known
+     - the same
+   * - ``ID`` read, sweep polled through ``STATUS``
+     - ``ID`` correct, sweep ended by cycle 1,037
+     - the same
+   * - 1,500 cycles of traffic after the four restarts
+     - every check passed, every control output known in every cycle
+     - the same
+   * - Blocks delivered, dropped and retired per thread
+     - 250, 249, 250 and 254 delivered, 5 to 15 dropped by flushes, 219
+       to 227 retired
+     - the same
+   * - Counters at the end
+     - retired instructions and conditional mispredicts as executed,
+       ``PROTO_ERR`` and ``STATUS`` zero, no training packet dropped, 126
+       overrides
+     - the same
+   * - Unknown inputs during traffic, clock edges
+     - 1,094 idle resolve, 1,355 idle flush, 4 restart, 612 idle retire,
+       1,468 idle APB, 418 resolve and 130 replay or not-a-branch flush
+       fields
+     - the same
+   * - Result
+     - pass in 2,597 cycles
+     - pass in 2,597 cycles
+   * - Run time
+     - 25 s for the whole target
+     - 759 s of simulation, 13 min 29 s for the whole target
+
+The netlist run had one core of its own.
+
+On a copy of the RTL whose hc_ftq retire one-hot is the retire bit shifted
+by the retire handle, without the mask by the retire (the shift that the
+specification, section Unknown values after reset, rules out),
+``make gates-rtl`` fails from cycle 1,047 on the start PC check and with
+``ft_valid`` unknown from cycle 1,060, while the testbench that held idle
+inputs at their last values passes on the same copy. No make target
+repeats this run.
+
+The netlist that ``make synth`` gave before the top level passed zeros
+for the ignored fields of a restart failed this test. The restart of
+thread 0, with its handle, offset, type, compressed flag and taken
+unknown, left 29 bits of the thread's history buffer unknown two cycles
+later, and the unknown bits reached ``ft_valid`` about 40 cycles after
+that. This was X-pessimism of the cell simulation, not a path from an
+ignored input into the state. A one-off Yosys ``sat`` run on the 355
+cells in front of one of those flops, with the known inputs of that cycle
+fixed, proved its D input 0 (the cleared value) for every value of the 44
+unknown inputs. hc_bpu_top now hands hc_ftq zeros for the handle, offset
+and branch fields of a restart. No make target repeats the ``sat`` run.
+
+An earlier netlist failed this test after the sweep, even with the idle
+inputs held known, because unknown read data of the
+never-written snapshot RAM reached the write buffer's control state
+through gates that did not mask it. The training valid of u3 now has a
+reset flop of its own (``train_valid_u3``), which gates the u3 packet and
+every push, and the use-alternate counters and the allocation LFSR take
+their change at the end of u3 under the same flop (specification, section
+Unknown values after reset).
+
+Only ``make gates`` and ``make gates-rtl`` drive unknown values on the
+inputs that the block ignores, and they do it on one small program and
+1,500 cycles of traffic. The top-level tests run in Verilator, which
+simulates two states. The netlist passes because hc_bpu_top hands hc_ftq
+zeros for the ignored fields of a restart. Without them, the cell
+simulation made history bits unknown through gates whose other inputs
+drop the unknown value, as above, and other such places may exist that
+this traffic does not reach.
+
+Netlist beside the RTL
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make gates-top`` builds the top-level testbench in Verilator with the
+netlist as a second instance beside the RTL. Both get the same inputs in
+every cycle, the RTL is checked against the model as in every test, and
+every output of the netlist is compared with the RTL's in every cycle
+(control outputs always, the fetch-target payload while ``ft_valid`` is
+high, ``apb_prdata`` when a read completes). It runs ``four_thread_c``
+(four programs with mispredicts, replays, holds and overrides, 2,000
+retired trace lines per thread) and ``reset_traffic`` (a reset in
+mid-traffic). Every bound checker stays on the RTL instance, and none
+binds to the netlist. Verilator simulates two states, so the netlist's
+flops and RAM words start from random values, as in the RTL tests.
+
+The simulated netlist is a cell-function copy. Verilator's front end did
+not get through the platform's cell models at 276,000 instances, so
+``syn/gates_top.sh`` has Yosys read the flow's WC Liberty files with
+``read_liberty -ignore_miss_func``, which turns every cell into its logic
+function, read the netlist with the RAM macros as black boxes, flatten it
+and write it out as plain gates and flops (603,692 of them). The macros
+run on the models of ``rtl/hc_bpu_macros.f``, as in every other build.
+
+On the netlist of ``make synth`` both tests pass with every netlist output
+equal to the RTL's in every cycle:
+
+==========================  =======  ======  ===========  ===========
+Step or test                Cycles   Result  Run time     Peak memory
+==========================  =======  ======  ===========  ===========
+Yosys cell-function copy                     4 min 28 s   6.0 GB
+Verilator build at -O0                       10 min 15 s  3.4 GB
+``four_thread_c``, seed 4   24,531   pass    1 min 30 s
+``reset_traffic``, seed 11  16,740   pass    1 min 3 s
+==========================  =======  ======  ===========  ===========
+
+The whole target took 16 min 24 s on two cores of its own.
+
+With a renamed copy of the RTL in the netlist's place
+(``HC_NETLIST=rtl make gates-top``), which checks the harness itself, both
+tests pass. To see the comparison fail on a real netlist, we edited a copy
+of the cell-function netlist of the previous tree by hand so that bit 1 of
+``ft_next_pc`` is inverted on every block whose next PC has bits 6:1 equal
+to 0x2a, and ran ``four_thread_c`` on it with the same build settings. It
+stopped at the first such block, in cycle 1,181 (RTL 0x10054, netlist
+0x10056). No make target repeats that check.
+
+Place and route
+---------------
+
+The top level synthesizes to about 276,000 cells and 137 macros, far more
+than a layout on our machine can hold in 24 GB, so ``make pnr`` lays out
+the units one at a time. Every unit is built from one configuration,
+``syn/pnr.mk`` with the unit named by ``HC_UNIT``, and one SDC,
+``syn/pnr.sdc``. The SDC has the 3,000 ps clock and on every other port a
+maximum delay of 600 ps and a minimum of 50 ps, in and out, counted from
+the clock at one of the unit's own flops. A unit's ``rst_n`` is the
+synchronized reset, so it gets recovery and removal checks like any other
+input. The flow repairs hold to a margin of 20 ps (``HOLD_SLACK_MARGIN``)
+rather than zero, because it repairs on estimated parasitics and the
+routed ones move fast-corner hold and removal slack by some tens of ps.
+This is what keeps the removal checks of ``rst_n``, a port with thousands
+of flops on it, positive at the fast corner.
+
+Reduced sizes
+~~~~~~~~~~~~~
+
+A unit larger than about 25,000 standard cells or 16 macros is laid out at
+a reduced size, set through its own parameters, so that its detailed
+routing fits in memory and ends in a few hours. The limit does not apply to
+a unit that already passes at a larger size, so hc_upd is laid out at its
+full size. Each reduction is stated in ``syn/pnr.mk`` with its reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 22 32
+
+   * - Unit
+     - Full size
+     - At full size
+     - Laid out at
+   * - hc_btb
+     - 1,024 sets of 4 ways
+     - 7,877 cells, 64 macros
+     - 256 sets (``SETS`` 256, ``SET_W`` 8), 16 macros
+   * - hc_tage
+     - 512 bimodal rows, 1,024 rows per tagged table
+     - 8,493 cells, 60 macros
+     - 128 bimodal and 256 tagged rows, 15 macros
+   * - hc_ghr
+     - 1,024-bit history per thread, lengths up to 640
+     - 103,231 cells
+     - 128-bit history, lengths 5, 11, 25, 57, 84, 104 and 124
+   * - hc_ras
+     - 16 entries per thread
+     - 46,572 cells
+     - 4 entries per thread (``PTR_W`` 2)
+   * - hc_ftq
+     - 64 entries, 32 per thread
+     - 41,570 cells
+     - 40 entries, 16 per thread, 13 macros
+   * - hc_upd, hc_arb, hc_regs
+     -
+     - 31,925, 2,243 and 10,341 cells after routing (table below)
+     - full size
+
+The full-size counts of the reduced units were taken with ``syn/pnr.mk``
+on an earlier tree, before their reductions were set, so no make target
+repeats them now, and their logs are not kept. They are synthesis counts
+for hc_ghr, hc_ras and hc_ftq. For hc_btb and hc_tage they come from a
+full-size layout that reached global routing before its detailed router
+ran out of memory.
+
+The core of a macro unit is sized from its macros packed in rows with
+their 4 um halos, plus its standard cells at 50% (40% in hc_ftq), and not
+from a utilization.
+
+Checks
+~~~~~~
+
+``syn/check_pnr.py`` reads the routed report of a unit and the router's
+DRC report, and fails the unit on any unrouted net, any violation left by
+the detailed router, negative setup or hold slack at the slow (WC) or fast
+(BC) corner, or a report that is missing or cannot be parsed. Timing is
+taken from the routed design with extracted parasitics and a propagated
+clock. A unit also fails when any step of the flow fails, including the
+power grid check of its final report. ``build/pnr/summary.txt`` collects
+the verdicts.
+
+Results
+~~~~~~~
+
+Every figure below was measured by ``syn/pnr.sh`` (the unit half of
+``make pnr``) with ``HC_UNITS`` naming the unit. Cells are the logic cells
+of the routed design as its final report counts them, without fillers,
+tap cells and decaps. Areas are in um² (standard cells, macros and the
+core), and slack is in ps. Run times are wall time with ``NUM_CORES``
+threads on a machine that ran other layouts beside each one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 10 7 6 13 7 6 7 6 4 14 11
+
+   * - Unit
+     - Size
+     - Cells
+     - Macros
+     - Area: cells, macros, core
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Run time
+     - Result
+   * - hc_arb
+     - full
+     - 2,243
+     - 0
+     - 275, 0, 648
+     - +458.2
+     - +43.5
+     - +1,177.0
+     - +35.8
+     - 0
+     - 10 min, 4 threads
+     - pass
+   * - hc_regs
+     - full
+     - 10,341
+     - 0
+     - 1,318, 0, 4,347
+     - +843.5
+     - +50.9
+     - +1,358.2
+     - +39.3
+     - 0
+     - 45 min, 4 threads
+     - pass
+   * - hc_btb
+     - 256 sets
+     - 6,595
+     - 16
+     - 702, 4,494, 14,117
+     - +866.5
+     - +40.2
+     - +1,341.6
+     - +23.2
+     - 0
+     - 79 min, 2 threads
+     - pass, first attempt
+   * - hc_tage
+     - quarter rows
+     - 8,234
+     - 15
+     - 1,039, 4,213, 12,502
+     - +1,366.8
+     - +32.7
+     - +1,603.0
+     - +18.3
+     - 0
+     - 93 min, 2 threads (17 min of it paused)
+     - pass, second attempt
+   * - hc_ghr
+     - 128-bit history
+     - 22,662
+     - 0
+     - 2,868, 0, 9,632
+     - +846.6
+     - +42.7
+     - +1,310.8
+     - +24.3
+     - 0
+     - 108 min, 4 threads (17 min of it paused)
+     - pass, first attempt
+   * - hc_ras
+     - 4 entries per thread
+     - 12,734
+     - 0
+     - 1,582, 0, 5,279
+     - +1,120.2
+     - +53.6
+     - +1,486.0
+     - +38.8
+     - 0
+     - 140 min, 2 threads (17 min of it paused)
+     - pass, first attempt
+   * - hc_upd
+     - full
+     - 31,925
+     - 0
+     - 4,610, 0, 14,775
+     - +249.2
+     - +58.1
+     - +1,387.4
+     - +36.7
+     - 0
+     - 75 min, 6 threads
+     - pass, first attempt
+   * - hc_ftq
+     - 40 entries
+     - 29,554
+     - 13
+     - 3,908, 3,043, 16,337
+     - +1,107.9
+     - +32.7
+     - +1,648.1
+     - +36.9
+     - 0
+     - 64 min, 7 threads
+     - pass, first attempt
+
+hc_arb and hc_regs were laid out again on this tree, one after the other
+in one run, and gave the same cells, area and slacks as on the previous
+tree. hc_ghr was laid out before its buffer write indexes were sized to
+the buffer. A one-off Yosys equivalence check (``equiv_make``,
+``equiv_simple``, ``equiv_induct``) proved the old and new hc_ghr equal at
+the layout size, and no make target repeats it.
+
+The first attempt at hc_tage routed with no violation and positive slack
+at both corners (7,818 cells, WC setup +1,282.3 and hold +25.6, BC setup
++1,560.2 and hold +17.7), but its final report failed the power grid
+check, because a 2 um piece of row between the last macro of a row and
+the core edge had no ground strap. The second attempt ends the rows at the
+placement halo. The detailed router peaked at 9.4 GB on hc_ghr, 7.0 GB on
+hc_tage, 5.9 GB on hc_btb, 5.8 GB on hc_ras, 13.5 GB on hc_upd and 11.8 GB
+on hc_ftq. hc_ftq ran alone beside single-core test builds.
+
+What the layouts leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The layouts do not cover the full-size units. hc_btb, hc_tage, hc_ghr,
+hc_ras and hc_ftq are laid out at the reduced sizes above, because at full
+size they exceed what a detailed router can hold in 24 GB or finish in a
+few hours. Their full-size timing is only the ``make synth`` figure,
+which has no wires.
+
+Every unit passed in its own run of ``syn/pnr.sh`` (hc_arb and hc_regs in
+one run), and ``make pnr`` has not been run over all eight units in one
+go. The runs in the table took about ten hours of wall time between them.
+
+No timing with wires covers the paths between units. ``make synth`` times
+the full-size design at the slow corner for setup only, with ideal wires
+and an ideal clock, and the unit layouts check a path that crosses units
+only as two halves against the port budgets of ``syn/pnr.sdc``. The top
+level is too large to lay out on our machine, so there is no routed
+top-level timing and no top-level hold check.
+
+Continuous integration
+----------------------
+
+``make ci`` runs ``make lint`` (Verilator -Wall and slang on the default
+and the macro build), ``make elab`` (Yosys elaboration with checks for
+latches, loops and undriven or multiply driven nets) and
+``make gates-rtl`` first. Lint and elaboration also check every unit that
+``make pnr`` lays out at a reduced size, on its own and with the
+parameters and defines of its layout, which ``syn/pnr_params.sh`` reads
+from ``syn/pnr.mk``. Next come ``make test`` (the reference model
+self-test, a replay check of the committed traces, the unit testbenches
+of hc_ghr, hc_ftq, hc_upd and hc_upd_tage, and the top-level tests) side
+by side with ``make formal``, then ``make coverage`` and ``make mutants``.
+Every step uses one job per core (``JOBS``, ``MUTANT_JOBS``). CI calls it
+through ``.ci/run``, which installs ccache from Debian.
+
+The top-level tests run once per CI run. ``make test`` builds their
+testbench with coverage on and runs the whole list, and ``make coverage``
+takes its data from that run, as long as the sources and the test list
+still match the digest the run recorded (otherwise it runs them again).
+Every Verilator build of ``make ci`` compiles through ccache with its
+cache in ``build/ccache``. A mutant copy is built with its Verilated code
+split into small files (``--output-split``, ``--output-split-cfuncs``),
+so ccache recompiles only the files that its fault changed, and the
+copy's testbench is built once for all the tests of its row. A mutant's
+top-level tests stop at their first failure that is not a known failure.
+
+A test that is listed in ``dv/tests/known_failures.txt`` and fails with
+the message that the list gives for it, measured figures included, is
+reported as a known failure with its reason and does not fail the run.
+Any other failure of a listed test fails the run, and so does a pass or a
+changed figure, until the list is brought up to date. Every listed test
+is also in the known issues of the README.
+
+Run time
+~~~~~~~~
+
+A clean clone of release 1.0 with an empty ``HOME`` passed ``.ci/run`` on
+all eight cores of an otherwise idle machine in 28 minutes 24 seconds,
+measured with::
+
+   git clone <repository> ci && cd ci
+   env HOME=$(mktemp -d) .ci/run
+
+It ended with 198 passed, 0 failed and 2 known failures, every proof
+passed, coverage met, and 36 mutants killed, 10 proved equivalent and 2
+waived. ``make mutants`` took 979 s of it. Every mutant row took about
+twice as long as in an eight-core run of an earlier tree (447 s for
+``make mutants``, 16 minutes 47 seconds in all, with two layouts paused),
+and we did not find why.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 16 38
+
+   * - Run of ``.ci/run``
+     - Total
+     - ``make mutants``
+     - Tree and load
+   * - Eight cores, idle machine
+     - 28 min 24 s
+     - 979 s
+     - release 1.0, clean clone, empty ``HOME``
+   * - Eight cores
+     - 16 min 47 s
+     - 447 s
+     - an earlier tree, two layouts paused
+   * - Five cores (``taskset -c 0-4``)
+     - 28 min 8 s
+     - 919 s
+     - a tree that lacked only the last gate-level stimulus and the Yosys
+       rerun of ``make elab``, the other three cores running the
+       gate-level tests
+   * - Two cores (``taskset -c 0,1``)
+     - 59 min
+     - 36 min
+     - an earlier tree, the other six cores running a synthesis and two
+       layouts
+
+Every run had the same results. The two-core tree lacked
+``make gates-rtl`` (25 s on one core, beside ``make lint``), the lint and
+elaboration of the layout sizes (a few seconds) and the newer result
+checks, and was not measured again on two cores.
+
+Yosys restart in make elab
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Yosys 0.69 with slang died once by SIGSEGV in ``make elab``, in a
+``.ci/run`` on all eight cores, on a tree that then passed ``make elab``
+55 times in a row (40 of them eight at a time). The cause was not found.
+``make elab`` now starts a Yosys run that dies by a signal once more and
+says so, and a second such death fails it.
