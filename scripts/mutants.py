@@ -201,6 +201,18 @@ def page_verdicts():
     return dict(cells)
 
 
+def changed_lines(unit, revision):
+    """Line numbers of the unit that differ from the given revision."""
+    result = subprocess.run(["git", "diff", "-U0", revision, "--", unit], cwd=ROOT,
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        die(f"git diff against {revision} failed: {result.stderr.strip()}")
+    lines = set()
+    for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.M):
+        lines.update(range(int(start), int(start) + int(count if count else 1)))
+    return lines
+
+
 def command_draw(arguments):
     unit = os.path.relpath(os.path.abspath(arguments.unit), ROOT)
     if not os.path.isfile(os.path.join(ROOT, unit)):
@@ -215,10 +227,11 @@ def command_draw(arguments):
 
     rows = read_table()
     taken = {(row["file"], int(row["line"])) for row in rows}
+    changed = changed_lines(unit, arguments.since) if arguments.since else None
     pools = {"control": [], "data": []}
     texts = {}
     for number, text in candidate_lines(os.path.join(ROOT, unit)):
-        if (unit, number) not in taken:
+        if (unit, number) not in taken and (changed is None or number in changed):
             pools[classify(text)].append(str(number))
             texts[number] = text
     wanted = {"control": arguments.control, "data": arguments.count - arguments.control}
@@ -550,6 +563,7 @@ def main():
     draw.add_argument("--count", type=int, required=True)
     draw.add_argument("--control", type=int, required=True, help="how many of them in control logic")
     draw.add_argument("--test", help="test command, run from the repository root")
+    draw.add_argument("--since", help="draw only lines changed since this git revision")
     run_parser = commands.add_parser("run", help="apply each mutant to a copy and run its test")
     run_parser.add_argument("--id", help="one mutant or a comma-separated list, all by default")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="mutants run at once")
