@@ -43,10 +43,13 @@ std::string where(const std::string &path, unsigned line) {
 }  // namespace
 
 unsigned Image::length(uint64_t pc) const {
-  if (pc < base || (pc & 1)) return 0;
-  uint64_t index = (pc - base) / 2;
-  if (index >= halfwords.size()) return 0;
-  return (halfwords[index] & 3) == 3 ? 4 : 2;
+  if (pc & 1) return 0;
+  for (const ImageSegment &segment : segments) {
+    if (pc < segment.base) continue;
+    uint64_t index = (pc - segment.base) / 2;
+    if (index < segment.halfwords.size()) return (segment.halfwords[index] & 3) == 3 ? 4 : 2;
+  }
+  return 0;
 }
 
 double BaselineResult::cond_mpki() const {
@@ -114,29 +117,46 @@ bool read_image(const std::string &path, Image &image, std::string &error) {
     return false;
   }
 
-  bool have_base = false;
-  uint64_t declared = 0;
-  bool have_count = false;
+  // Each segment is a base line, a count line and its halfwords
+  std::vector<uint64_t> declared;
   std::string text;
   for (unsigned line = 1; std::getline(file, text); line++) {
     std::istringstream fields(text);
     std::vector<std::string> words;
     for (std::string word; fields >> word;) words.push_back(word);
     if (words.empty()) continue;
+    bool counted = declared.size() == image.segments.size();
     if (words[0] == "//") {
-      if (words.size() == 3 && words[1] == "base") have_base = parse_hex(words[2], image.base);
-      if (words.size() == 3 && words[1] == "halfwords") have_count = parse_dec(words[2], declared);
+      if (words.size() == 3 && words[1] == "base") {
+        image.segments.emplace_back();
+        if (!counted || !parse_hex(words[2], image.segments.back().base)) {
+          error = where(path, line) + "misplaced or bad base line";
+          return false;
+        }
+      }
+      if (words.size() == 3 && words[1] == "halfwords") {
+        uint64_t count = 0;
+        if (counted || !parse_dec(words[2], count)) {
+          error = where(path, line) + "misplaced or bad halfword count";
+          return false;
+        }
+        declared.push_back(count);
+      }
       continue;
     }
     uint64_t value = 0;
-    if (words.size() != 1 || words[0].size() != 4 || !parse_hex(words[0], value)) {
+    if (image.segments.empty() || !counted || words.size() != 1 || words[0].size() != 4 ||
+        !parse_hex(words[0], value)) {
       error = where(path, line) + "bad halfword '" + text + "'";
       return false;
     }
-    image.halfwords.push_back(uint16_t(value));
+    image.segments.back().halfwords.push_back(uint16_t(value));
   }
 
-  if (!have_base || !have_count || declared != image.halfwords.size()) {
+  bool good = !image.segments.empty() && declared.size() == image.segments.size();
+  for (size_t index = 0; good && index < declared.size(); index++)
+    good = declared[index] == image.segments[index].halfwords.size();
+  if (!good) {
     error = path + ": base or halfword count missing or wrong";
     return false;
   }

@@ -26,11 +26,15 @@ struct Trace {
   uint64_t end_count = 0;
 };
 
-struct Image {
+struct ImageSegment {
   uint64_t base = 0;
   std::vector<uint16_t> halfwords;
+};
 
-  // Length in bytes of the instruction at pc, or 0 outside the image
+struct Image {
+  std::vector<ImageSegment> segments;
+
+  // Length in bytes of the instruction at pc, or 0 outside every segment
   unsigned length(uint64_t pc) const;
 };
 

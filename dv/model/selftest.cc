@@ -2048,6 +2048,32 @@ void test_baseline_thrash(const std::string &directory) {
   EXPECT(result.stats.cond == 9 && result.stats.mispredicted == 7);
 }
 
+// Two code segments 8 MB apart, and a count line without its base line
+void test_image_segments(const std::string &directory) {
+  std::string name = directory + "/tiny_segments";
+  {
+    std::ofstream image(name + ".img");
+    image << "// hand-written segments\n// base 10000\n// halfwords 3\n0013\n0000\n8082\n"
+             "// base 810000\n// halfwords 2\n9082\n0001\n";
+  }
+  Image image;
+  std::string error;
+  bool read = read_image(name + ".img", image, error);
+  EXPECT(read);
+  if (!read) return;
+  EXPECT(image.segments.size() == 2 && image.segments[1].base == 0x810000);
+  EXPECT(image.length(0x10000) == 4 && image.length(0x10004) == 2 && image.length(0x10006) == 0);
+  EXPECT(image.length(0x810000) == 2 && image.length(0x810002) == 2 && image.length(0x810004) == 0);
+  EXPECT(image.length(0x80fffe) == 0 && image.length(0x810001) == 0);
+
+  {
+    std::ofstream broken(name + "_broken.img");
+    broken << "// base 10000\n// halfwords 1\n0013\n// halfwords 1\n0013\n";
+  }
+  Image broken;
+  EXPECT(!read_image(name + "_broken.img", broken, error));
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -2086,6 +2112,7 @@ int main(int argc, char **argv) {
       {"dpi", test_dpi},
       {"baseline", [&directory] { test_baseline(directory); }},
       {"baseline_thrash", [&directory] { test_baseline_thrash(directory); }},
+      {"image_segments", [&directory] { test_image_segments(directory); }},
   };
 
   int passed = 0;

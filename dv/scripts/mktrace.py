@@ -22,33 +22,60 @@ class TraceError(Exception):
 
 
 def load_image(elf_path):
+    """Return the entry point and one (base, bytes) pair per executable segment, in address order."""
     with open(elf_path, "rb") as handle:
         data = handle.read()
     if data[:4] != b"\x7fELF" or data[4:6] != b"\x02\x01":
         raise TraceError(f"{elf_path}: not a little-endian ELF64 file")
-    entry, = struct.unpack_from("<Q", data, 0x18)
+    entry, headers = struct.unpack_from("<QQ", data, 0x18)
     table, = struct.unpack_from("<Q", data, 0x28)
-    entry_size, count = struct.unpack_from("<HH", data, 0x3A)
+    header_size, header_count, entry_size, count = struct.unpack_from("<HHHH", data, 0x36)
 
-    # Executable PROGBITS sections only
-    sections = []
+    # Executable loadable segments
+    loads = []
+    for index in range(header_count):
+        kind, flags, _, address, _, _, size = struct.unpack_from("<IIQQQQQ", data, headers + index * header_size)
+        if kind == 1 and flags & 1:
+            loads.append((address, address + size))
+
+    # Executable PROGBITS sections, grouped by the segment that holds them
+    groups = {}
     for index in range(count):
         _, kind, flags, address, offset, size = struct.unpack_from("<IIQQQQ", data, table + index * entry_size)
         if kind == 1 and flags & 0x6 == 0x6 and size:
-            sections.append((address, data[offset:offset + size]))
-    if not sections:
+            owner = [low for low, high in loads if low <= address and address + size <= high]
+            if not owner:
+                raise TraceError(f"code section at {address:x} lies in no executable segment")
+            groups.setdefault(owner[0], []).append((address, data[offset:offset + size]))
+    if not groups:
         raise TraceError(f"{elf_path}: no executable sections")
 
-    low = min(address for address, _ in sections)
-    high = max(address + len(body) for address, body in sections)
-    if low < BASE:
-        raise TraceError(f"code at {low:x} lies below the image base {BASE:x}")
-    image = bytearray((high - BASE + 1) & ~1)
-    for address, body in sections:
-        image[address - BASE:address - BASE + len(body)] = body
-    if len(image) // 2 > MAX_HALFWORDS:
-        raise TraceError(f"image has {len(image) // 2} halfwords, limit {MAX_HALFWORDS}")
-    return entry, bytes(image)
+    # The first segment starts at the image base and the others at their lowest section
+    segments = []
+    for _, sections in sorted(groups.items()):
+        low = min(address for address, _ in sections) & ~1
+        if not segments:
+            if low < BASE:
+                raise TraceError(f"code at {low:x} lies below the image base {BASE:x}")
+            low = BASE
+        high = max(address + len(body) for address, body in sections)
+        image = bytearray((high - low + 1) & ~1)
+        for address, body in sections:
+            image[address - low:address - low + len(body)] = body
+        segments.append((low, bytes(image)))
+    check_segments(segments)
+    return entry, tuple(segments)
+
+
+def check_segments(segments):
+    halfwords = sum(len(body) for _, body in segments) // 2
+    if halfwords > MAX_HALFWORDS:
+        raise TraceError(f"image has {halfwords} halfwords, limit {MAX_HALFWORDS}")
+    if segments[0][0] != BASE:
+        raise TraceError(f"first segment at {segments[0][0]:x}, not at the image base {BASE:x}")
+    for (low, body), (following, _) in zip(segments, segments[1:]):
+        if following < low + len(body):
+            raise TraceError(f"segment at {following:x} overlaps the one at {low:x}")
 
 
 def field(value, high, low):
@@ -63,10 +90,11 @@ def immediate(insn, width, spans):
 
 
 def halfword(image, pc):
-    offset = pc - BASE
-    if offset < 0 or offset + 2 > len(image) or offset & 1:
-        raise TraceError(f"pc {pc:x} lies outside the image")
-    return image[offset] | image[offset + 1] << 8
+    for base, body in image:
+        offset = pc - base
+        if 0 <= offset and offset + 2 <= len(body) and not offset & 1:
+            return body[offset] | body[offset + 1] << 8
+    raise TraceError(f"pc {pc:x} lies outside the image")
 
 
 @functools.lru_cache(maxsize=None)
@@ -151,20 +179,42 @@ def line_of(record):
 
 def write_files(out, source, image, start, records, end_pc, end_count):
     with open(out + ".img", "w", encoding="ascii", newline="\n") as handle:
-        handle.write(f"// {ORIGIN}{source}\n// base {BASE:x}\n// halfwords {len(image) // 2}\n")
-        handle.writelines(f"{low | high << 8:04x}\n" for low, high in zip(image[0::2], image[1::2]))
+        handle.write(f"// {ORIGIN}{source}\n")
+        for base, body in image:
+            handle.write(f"// base {base:x}\n// halfwords {len(body) // 2}\n")
+            handle.writelines(f"{low | high << 8:04x}\n" for low, high in zip(body[0::2], body[1::2]))
     with open(out + ".btr", "w", encoding="ascii", newline="\n") as handle:
         handle.write(f"# {ORIGIN}{source}\n# pc type rvc taken target count\nstart {start:x}\n")
         handle.writelines(line_of(record) + "\n" for record in records + [(end_pc, end_count)])
 
 
 def read_files(out):
+    # Each segment is a base line, a count line and its halfwords
+    segments = []
     with open(out + ".img", encoding="ascii") as handle:
-        lines = handle.read().splitlines()
-    words = [line for line in lines if line and not line.startswith("//")]
-    if f"// base {BASE:x}" not in lines or f"// halfwords {len(words)}" not in lines:
-        raise TraceError(f"{out}.img: base line not {BASE:x}, or halfword count not {len(words)}")
-    image = b"".join(int(word, 16).to_bytes(2, "little") for word in words)
+        for number, line in enumerate(handle.read().splitlines(), 1):
+            words = line.split()
+            if words[:2] in (["//", "base"], ["//", "halfwords"]):
+                counting = words[1] == "halfwords"
+                if len(words) != 3 or counting != bool(segments and segments[-1][1] is None):
+                    raise TraceError(f"{out}.img:{number}: misplaced or malformed segment line")
+                if counting:
+                    segments[-1][1] = int(words[2])
+                else:
+                    segments.append([int(words[2], 16), None, []])
+            elif not words or line.startswith("//"):
+                continue
+            elif not segments or segments[-1][1] is None or len(line) != 4:
+                raise TraceError(f"{out}.img:{number}: misplaced or malformed halfword '{line}'")
+            else:
+                segments[-1][2].append(int(line, 16).to_bytes(2, "little"))
+    for base, declared, words in segments:
+        if declared != len(words):
+            raise TraceError(f"{out}.img: segment at {base:x} holds {len(words)} halfwords, not {declared}")
+    if not segments:
+        raise TraceError(f"{out}.img: no segment")
+    image = tuple((base, b"".join(words)) for base, _, words in segments)
+    check_segments(image)
 
     start = end = None
     records = []

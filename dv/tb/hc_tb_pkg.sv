@@ -105,7 +105,9 @@ package hc_tb_pkg;
     longint unsigned start_pc;
     longint unsigned end_pc;
     int              end_count;
-    longint unsigned image_base = ImageBase;
+    // Code segments: base address and position of the first halfword in image
+    longint unsigned segment_base[$];
+    int              segment_first[$];
 
     // Call depth after each trace line, and for each return whether a call 16 levels deeper
     // overwrote its stack entry before it ran
@@ -153,12 +155,25 @@ package hc_tb_pkg;
       int    kind, rvc, taken, count, fields;
       bit [15:0] halfword;
       bit    seen_end;
+      string slashes;
+      longint unsigned address;
 
       fd = $fopen({base, ".img"}, "r");
       if (fd == 0) return {"cannot open ", base, ".img"};
       while ($fgets(line, fd) > 0) begin
-        if (line.len() < 4 || line.substr(0, 1) == "//") continue;
+        if (line.len() >= 2 && line.substr(0, 1) == "//") begin
+          if ($sscanf(line, "%s %s %h", slashes, word, address) == 3 && word == "base") begin
+            segment_base.push_back(address);
+            segment_first.push_back(image.size());
+          end
+          continue;
+        end
+        if (line.len() < 4) continue;
         if ($sscanf(line, "%h", halfword) != 1) continue;
+        if (segment_base.size() == 0) begin
+          $fclose(fd);
+          return {"halfword before the first base line in ", base, ".img"};
+        end
         image.push_back(halfword);
       end
       $fclose(fd);
@@ -188,7 +203,7 @@ package hc_tb_pkg;
     endfunction
 
     function void relocate(longint unsigned offset);
-      image_base += offset;
+      foreach (segment_base[s]) segment_base[s] += offset;
       start_pc += offset;
       end_pc += offset;
       foreach (trace[i]) begin
@@ -199,12 +214,15 @@ package hc_tb_pkg;
 
     function bit [15:0] halfword_at(longint unsigned pc);
       longint unsigned index;
-      longint unsigned size;
-      size = image.size();
-      if (pc < image_base) return 16'h0001;
-      index = (pc - image_base) >> 1;
-      if (index >= size) return 16'h0001;
-      return image[index];
+      longint unsigned last;
+      foreach (segment_base[s]) begin
+        if (pc < segment_base[s]) continue;
+        index = segment_first[s] + ((pc - segment_base[s]) >> 1);
+        last = image.size();
+        if (s + 1 < segment_first.size()) last = segment_first[s + 1];
+        if (index < last) return image[index];
+      end
+      return 16'h0001;
     endfunction
 
     // Length and branch type of the instruction at pc (NoBranch for anything else)
