@@ -701,15 +701,18 @@ spread. ``hashprobe`` is the exception. Its spread is close to the
 margin, so a ratio near 1.05 there can pass on one seed and fail on
 another.
 
-Eight traces reach 2,000 reference mispredictions in their first 20,000
+Ten traces reach 2,000 reference mispredictions in their first 20,000
 lines and are judged on their own: ``quicksort``, ``strsearch`` and
-``calls``, and the five data-dependent programs ``bstree``, ``heapsort``,
-``hashprobe``, ``lzpack`` and ``editdist``. ``ackermann`` is in the
-seed table above, but since the BTB window-loop rule its reference run
-mispredicts 1,680 times, so it is no longer judged. The others have
-fewer (the ``period`` loops, ``sieve``, ``pair``, ``matmul`` and
-``crc32`` fewer than 50). Their ratio is printed and marked as too few
-to judge, and they count in ``mpki_suite``, which is always judged.
+``calls``, the five data-dependent programs ``bstree``, ``heapsort``,
+``hashprobe``, ``lzpack`` and ``editdist``, and ``callbacks`` and
+``indhist11`` (3,150 and 2,136). ``vdispatch`` comes close with 1,880,
+and its ratio was 1.12 on its seed, so it would miss target 2 if it were
+judged. ``ackermann`` is in the seed table above, but since the BTB
+window-loop rule its reference run mispredicts 1,680 times, so it is no
+longer judged. The others have fewer (the ``period`` loops, ``sieve``,
+``pair``, ``matmul`` and ``crc32`` fewer than 50). Their ratio is
+printed and marked as too few to judge, and they count in
+``mpki_suite``, which is always judged.
 
 Bound checkers
 --------------

@@ -134,7 +134,8 @@ tests+=(
 # go at the end of the list, so that the traces already there keep their seeds.
 mpki_records=20000
 mpki_traces=(ackermann calls crc32 fnptr interp listwalk matmul pair period100 period20 period4
-             period500 quicksort sieve strsearch bstree editdist hashprobe heapsort lzpack)
+             period500 quicksort sieve strsearch bstree editdist hashprobe heapsort lzpack
+             vdispatch threaded callbacks farcall indhist11 indhist25 indhist57 indhist127 indhist285)
 seed=60
 for name in "${mpki_traces[@]}"; do
   tests+=("mpki_$name|$seed|+prog0=$traces/$name +records=$mpki_records @reference")

@@ -10,7 +10,7 @@ build=$root/build/traces
 cc=${RISCV_CC:-riscv64-unknown-elf-gcc}
 qemu=${QEMU:-qemu-riscv64}
 flags=(-march=rv64gc -mabi=lp64d -static -nostdlib -ffreestanding -fno-builtin
-       -fno-tree-loop-distribute-patterns -Wall -Wextra -T "$programs/link.ld")
+       -fno-tree-loop-distribute-patterns -Wall -Wextra -L "$programs")
 
 # name source options
 workloads=(
@@ -34,6 +34,15 @@ workloads=(
     "period500  period.S    -DPERIOD=500"
     "pair       pair.S"
     "calls      calls.S"
+    "vdispatch  vdispatch.c -O2"
+    "threaded   threaded.c  -O2 -fno-crossjumping"
+    "callbacks  callbacks.c -O2"
+    "farcall    farcall.c   -O2 -T farcall.ld"
+    "indhist11  indhist.S   -DHIST=11"
+    "indhist25  indhist.S   -DHIST=25"
+    "indhist57  indhist.S   -DHIST=57"
+    "indhist127 indhist.S   -DHIST=127"
+    "indhist285 indhist.S   -DHIST=285"
 )
 
 # Replay the committed traces only, without the cross compiler or QEMU
@@ -57,8 +66,12 @@ for entry in "${workloads[@]}"; do
     elf=$build/$name.elf
     log=$build/$name.log
 
+    # link.ld unless the options name a script of their own, which ld finds through -L
+    script=(-T link.ld)
+    [[ " $options " == *" -T "* ]] && script=()
+
     # shellcheck disable=SC2086
-    "$cc" "${flags[@]}" $options -o "$elf" "$programs/start.S" "$programs/$source"
+    "$cc" "${flags[@]}" "${script[@]}" $options -o "$elf" "$programs/start.S" "$programs/$source"
 
     # A non-zero exit means the program failed its own result check
     status=0
