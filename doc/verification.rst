@@ -991,6 +991,12 @@ mispredicts as not taken and training rewrites only its type and RVC bits.
        with holds, bit-exact, the first three moved with ``+place``
      - PC, target and return-address bits 47 to 17, the next and previous
        target regions of ``hc_btb_slots``
+   * - ``high_address_far``
+     - ``farcall`` on threads 0 to 2, moved to ``0x5555555fff80`` and
+       ``0xaaaaaaa00000`` on the first two, and ``vdispatch`` at
+       ``0x7ffffffe0000``, with holds, bit-exact
+     - Image segments that move with their program, indirect targets 8 MB
+       from the block
 
 Results
 ~~~~~~~

@@ -53,6 +53,9 @@ holds="+ready=600 +hold_on=50 +hold_off=100"
 # bit differs between threads
 high="+prog0=$traces/fnptr +place0=ffffffdfff00 +prog1=$traces/calls +place1=5555555fff80"
 high+=" +prog2=$traces/ackermann +place2=aaaaaaaa8000 +prog3=$traces/quicksort"
+# farcall has code segments 2 MB and 8 MB above .text, and every segment moves with its program
+high_far="+prog0=$traces/farcall +place0=5555555fff80 +prog1=$traces/farcall +place1=aaaaaaa00000"
+high_far+=" +prog2=$traces/farcall +prog3=$traces/vdispatch +place3=7ffffffe0000"
 fast="+ready=1000 +hold_on=0 +replay=0 +resolve_max=3 +retire_min=1 +retire_max=2 +flush_min=1 +flush_max=3"
 
 tests+=(
@@ -84,6 +87,7 @@ tests+=(
   "window_loop|37|+prog0=$cases/windowloop"
   "ram_seed|35|$four_b +records=1000 $holds +ram_seed=977"
   "high_address|38|$high +records=3000 $holds"
+  "high_address_far|59|$high_far +records=3000 $holds"
 )
 
 # Return misprediction rate with the stack and without it
