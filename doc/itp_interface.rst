@@ -9,8 +9,8 @@ connects by name to the BPU's ports of the same names. The APB port is a
 completer of its own on the same clock.
 
 The design rules behind the values on these ports are in the
-indirect-target predictor specification (``itp_spec.rst``), and the BPU's
-side in the BPU specification, section Indirect-target predictor port.
+indirect-target predictor specification, and the BPU's side in the BPU
+specification, section Indirect-target predictor port.
 
 Ports
 -----

@@ -17,11 +17,11 @@ wrong-path blocks never train.
 
 This page is the reference for the design and for the reference model.
 The ports, registers and the outcome where requests meet are in the
-indirect-target predictor interface (``itp_interface.rst``). The BPU's side
+indirect-target predictor interface. The BPU's side
 of the port group (the lookup export, the override rule, the allocation,
 retire and outcome exports and the far-target slots) is in the BPU
 specification, section Indirect-target predictor port. Numbers and field
-layouts are in ``rtl/include/hc_itp_params.vh``.
+layouts are in the predictor's include file.
 
 Tables and entries
 ------------------
@@ -266,8 +266,8 @@ Aging
 -----
 
 While ``CTRL.AGE_EN`` is set, every training with ``ind`` set adds one to
-the aging count at t3. When the count reaches ``2^AGE_PERIOD``, it restarts
-at zero and a sweep starts in the next cycle, unless an aging sweep or the
+the aging count at t3, whatever its record holds. When the count after the
+add is ``2^AGE_PERIOD`` or more, it restarts at zero and a sweep starts in the next cycle, unless an aging sweep or the
 initialization sweep is running in the cycle of the compare, in which case
 the sweep is not started and the count still restarts.
 
@@ -280,8 +280,10 @@ takes between 512 and 1,024 cycles.
 
 The write to row ``r`` of table ``j`` also clears ``u`` in every
 recent-write record of table ``j`` for row ``r`` held at the start of that
-cycle. A record pushed in that cycle, and the packets in the buffer, keep
-their values, so a later write of such a packet can set the bit again.
+cycle. A record pushed in that cycle, the packet computed in t3 in that
+cycle (which reads the records as held at the start of the cycle) and the
+packets in the buffer keep their values, so a later write of such a packet
+can set the bit again.
 
 Initialization sweep
 --------------------
