@@ -76,6 +76,11 @@ module hc_ftq #(
     output wire [          47:0] repair_pc,
     output wire [`HC_CKPT_W-1:0] repair_ckpt,
 
+    // retire being processed, in u1 (retire port cycle + 1), only without error
+    output wire             retire_valid_u1,
+    output wire [TID_W-1:0] retire_tid_u1,
+    output wire [IDX_W-1:0] retire_handle_u1,
+
     // training, in u2 (retire port cycle + 2)
     output wire                  train_valid_u2,
     output wire [     TID_W-1:0] train_tid_u2,
@@ -528,14 +533,19 @@ module hc_ftq #(
   );
 
   // Repair
-  assign repair_valid  = fl_ok_u1;
-  assign repair_tid    = fl_tid_u1;
-  assign repair_kind   = fl_kind_u1;
-  assign repair_offset = fl_offset_u1;
-  assign repair_type   = fl_type_u1;
-  assign repair_rvc    = fl_rvc_u1;
-  assign repair_taken  = fl_taken_u1;
-  assign repair_pc     = fl_pc_u1;
+  assign repair_valid     = fl_ok_u1;
+  assign repair_tid       = fl_tid_u1;
+  assign repair_kind      = fl_kind_u1;
+  assign repair_offset    = fl_offset_u1;
+  assign repair_type      = fl_type_u1;
+  assign repair_rvc       = fl_rvc_u1;
+  assign repair_taken     = fl_taken_u1;
+  assign repair_pc        = fl_pc_u1;
+
+  // Retire export
+  assign retire_valid_u1  = rt_ok_u1;
+  assign retire_tid_u1    = rt_tid_u1;
+  assign retire_handle_u1 = rt_handle_u1;
 
   // Training packet
   reg                       train_valid_q;

@@ -32,7 +32,7 @@ module fv_ftq_miter (
 );
 
   // Both copies, with their outputs in one word each
-  localparam int OUT_W = 931;
+  localparam int OUT_W = 940;
 
   logic [OUT_W-1:0] gold_out;
   logic [OUT_W-1:0] gate_out;
@@ -102,7 +102,10 @@ module fv_ftq_miter (
       .train_rec_u2       (out[869+:58]), \
       .err_handle_set     (out[927]), \
       .err_order_set      (out[928]), \
-      .err_count          (out[929+:2])
+      .err_count          (out[929+:2]), \
+      .retire_valid_u1    (out[931]), \
+      .retire_tid_u1      (out[932+:2]), \
+      .retire_handle_u1   (out[934+:6])
 
   hc_ftq u_gold (`FV_FTQ_PORTS(gold_out));
   hc_ftq_mutant u_gate (`FV_FTQ_PORTS(gate_out));
@@ -110,15 +113,18 @@ module fv_ftq_miter (
   // Output views
   // The fetch unit reads the ft_ fields only under ft_valid, the history,
   // return-stack and arbiter repair only under repair_valid, and the training
-  // unit the packet only under train_valid_u2.
+  // unit the packet only under train_valid_u2. The indirect-target predictor
+  // reads the retire thread and handle only under retire_valid_u1.
   wire [OUT_W-1:0] always_read = {{(OUT_W - 34) {1'b0}}, 34'h3_ffff_ffff} |
-                                 ({OUT_W{1'b1}} << 927) | ({{(OUT_W - 1) {1'b0}}, 1'b1} << 34) |
+                                 ({{(OUT_W - 5) {1'b0}}, 5'h1f} << 927) |
+                                 ({{(OUT_W - 1) {1'b0}}, 1'b1} << 34) |
                                  ({{(OUT_W - 1) {1'b0}}, 1'b1} << 162) |
                                  ({{(OUT_W - 1) {1'b0}}, 1'b1} << 368);
   wire [OUT_W-1:0] fetch_read = gold_out[34] ? ({{(OUT_W - 127) {1'b0}}, {127{1'b1}}} << 35) : '0;
   wire [OUT_W-1:0] repair_read = gold_out[162] ? ({{(OUT_W - 205) {1'b0}}, {205{1'b1}}} << 163) : '0;
   wire [OUT_W-1:0] train_read = gold_out[368] ? ({{(OUT_W - 558) {1'b0}}, {558{1'b1}}} << 369) : '0;
-  wire [OUT_W-1:0] read_mask = always_read | fetch_read | repair_read | train_read;
+  wire [OUT_W-1:0] retire_read = gold_out[931] ? ({{(OUT_W - 8) {1'b0}}, 8'hff} << 932) : '0;
+  wire [OUT_W-1:0] read_mask = always_read | fetch_read | repair_read | train_read | retire_read;
 
   // Same power-up
   // Registers without a reset and the RAMs start equal in both copies, since only

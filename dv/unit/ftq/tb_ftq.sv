@@ -53,6 +53,9 @@ module tb_ftq;
   logic         repair_taken;
   logic [ 47:0] repair_pc;
   logic [143:0] repair_ckpt;
+  logic         retire_valid_u1;
+  logic [  1:0] retire_tid_u1;
+  logic [  5:0] retire_handle_u1;
   logic         train_valid_u2;
   logic [  1:0] train_tid_u2;
   logic [  5:0] train_handle_u2;
@@ -120,6 +123,9 @@ module tb_ftq;
       .repair_taken       (repair_taken),
       .repair_pc          (repair_pc),
       .repair_ckpt        (repair_ckpt),
+      .retire_valid_u1    (retire_valid_u1),
+      .retire_tid_u1      (retire_tid_u1),
+      .retire_handle_u1   (retire_handle_u1),
       .train_valid_u2     (train_valid_u2),
       .train_tid_u2       (train_tid_u2),
       .train_handle_u2    (train_handle_u2),
@@ -536,6 +542,11 @@ module tb_ftq;
     check_eq("err_handle_set", 192'(err_handle_set), 192'(out.err_handle));
     check_eq("err_order_set", 192'(err_order_set), 192'(out.err_order));
     check_eq("err_count", 192'(err_count), 192'(out.err_count));
+    check_eq("retire_valid_u1", 192'(retire_valid_u1), 192'(out.train.valid));
+    if (out.train.valid) begin
+      check_eq("retire_tid_u1", 192'(retire_tid_u1), 192'(out.train.tid));
+      check_eq("retire_handle_u1", 192'(retire_handle_u1), 192'(out.train.handle));
+    end
     check_eq("repair_valid", 192'(repair_valid), 192'(out.repair_valid));
     if (out.repair_valid) begin
       check_eq("repair_tid", 192'(repair_tid), 192'(out.repair.tid));
@@ -643,7 +654,8 @@ module tb_ftq;
       idle_payloads();
       port_enable = chance(50);
       #1;
-      if (ft_valid || repair_valid || train_valid_u2 || err_handle_set || err_order_set)
+      if (ft_valid || repair_valid || retire_valid_u1 || train_valid_u2 || err_handle_set ||
+          err_order_set)
         fail("outputs active during reset");
       reset_left--;
       if (reset_left == 0) begin
