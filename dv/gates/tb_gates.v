@@ -129,6 +129,8 @@ module tb_gates;
       .rt_tid        (rt_tid),
       .rt_handle     (rt_handle),
       .rt_count      (rt_count),
+      .itp_hit       (1'b0),
+      .itp_target    (47'd0),
       .apb_psel      (apb_psel),
       .apb_penable   (apb_penable),
       .apb_pwrite    (apb_pwrite),

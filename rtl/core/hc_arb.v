@@ -29,7 +29,7 @@ module hc_arb (
     input wire [ 1:0] repair_kind,
     input wire [47:1] repair_pc,
 
-    // TAGE override in s3
+    // override in s3
     input wire        ovr_valid_s3,
     input wire [ 1:0] ovr_tid_s3,
     input wire [47:1] ovr_next_pc_s3,

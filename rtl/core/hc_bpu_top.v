@@ -49,6 +49,28 @@ module hc_bpu_top (
     input wire [5:0] rt_handle,
     input wire [4:0] rt_count,
 
+    // Indirect-target predictor
+    output wire                   itp_lk_valid,
+    output wire [            1:0] itp_lk_tid,
+    output wire [           47:1] itp_lk_pc,
+    output wire [`HC_FOLDS_W-1:0] itp_lk_fold,
+    output wire [           15:0] itp_lk_path,
+    input  wire                   itp_hit,
+    input  wire [           47:1] itp_target,
+    output wire                   itp_al_valid,
+    output wire [            1:0] itp_al_tid,
+    output wire [            5:0] itp_al_handle,
+    output wire                   itp_al_ind,
+    output wire                   itp_al_ovr,
+    output wire [           47:1] itp_al_target,
+    output wire                   itp_rt_valid,
+    output wire [            1:0] itp_rt_tid,
+    output wire [            5:0] itp_rt_handle,
+    output wire                   itp_oc_valid,
+    output wire                   itp_oc_ind,
+    output wire                   itp_oc_misp,
+    output wire [           47:1] itp_oc_target,
+
     // APB4 completer
     input  wire        apb_psel,
     input  wire        apb_penable,
@@ -121,6 +143,8 @@ module hc_bpu_top (
   wire [           HC_FTQ_IDX_W-1:0] alloc_handle_s3;
 
   // Override
+  wire                               ind_end_s3;
+  wire                               ind_override_s3;
   wire                               ovr_valid_s3;
   wire [                        1:0] ovr_tid_s3;
   wire [                       47:1] ovr_next_pc_s3;
@@ -142,6 +166,9 @@ module hc_bpu_top (
   wire [                        1:0] err_count;
 
   // Training
+  wire                               retire_valid_u1;
+  wire [                        1:0] retire_tid_u1;
+  wire [           HC_FTQ_IDX_W-1:0] retire_handle_u1;
   wire                               train_valid_u2;
   wire [                        1:0] train_tid_u2;
   wire [                        4:0] train_count_u2;
@@ -247,6 +274,7 @@ module hc_bpu_top (
   wire                               mon_age_busy;
   wire                               mon_override_valid;
   wire [                        1:0] mon_override_tid;
+  wire                               mon_ind_override_valid;
   wire [                       15:0] mon_usealt;
   wire                               mon_grant_stall;
   wire                               mon_wait_blocked;
@@ -383,6 +411,8 @@ module hc_bpu_top (
       .usealt_ctr       (usealt_ctr),
       .repair_valid     (repair_valid),
       .repair_tid       (repair_tid),
+      .itp_hit_s3       (itp_hit),
+      .itp_target_s3    (itp_target),
       .valid_s2         (valid_s2),
       .tid_s2           (tid_s2),
       .valid_s3         (valid_s3),
@@ -392,6 +422,8 @@ module hc_bpu_top (
       .alloc_payload_s3 (alloc_payload_s3),
       .alloc_ckpt_s3    (alloc_ckpt_s3),
       .alloc_snap_s3    (alloc_snap_s3),
+      .ind_end_s3       (ind_end_s3),
+      .ind_override_s3  (ind_override_s3),
       .ovr_valid_s3     (ovr_valid_s3),
       .ovr_tid_s3       (ovr_tid_s3),
       .ovr_next_pc_s3   (ovr_next_pc_s3),
@@ -542,6 +574,9 @@ module hc_bpu_top (
       .repair_taken       (repair_taken),
       .repair_pc          (repair_pc),
       .repair_ckpt        (repair_ckpt),
+      .retire_valid_u1    (retire_valid_u1),
+      .retire_tid_u1      (retire_tid_u1),
+      .retire_handle_u1   (retire_handle_u1),
       .train_valid_u2     (train_valid_u2),
       .train_tid_u2       (train_tid_u2),
       .train_handle_u2    (train_handle_u2),
@@ -642,6 +677,78 @@ module hc_bpu_top (
       .override_event(ovr_valid_s3)
   );
 
+  // Indirect-target predictor port
+  // The lookup is the s1 block that the tagged tables hash, and the allocation
+  // is the s3 block as written into the FTQ.
+  assign itp_lk_valid = tage_rd_en_s1;
+  assign itp_lk_tid = tid_s1;
+  assign itp_lk_pc = pc_s1;
+  assign itp_lk_fold = fold_s1;
+  assign itp_lk_path = path_s1;
+
+  assign itp_al_valid = alloc_valid_s3;
+  assign itp_al_tid = alloc_tid_s3;
+  assign itp_al_handle = alloc_handle_s3;
+  assign itp_al_ind = ind_end_s3;
+  assign itp_al_ovr = ind_override_s3;
+  assign itp_al_target = alloc_payload_s3[HC_PL_NEXT_LSB+:HC_VADDR_W-1];
+
+  assign itp_rt_valid = retire_valid_u1;
+  assign itp_rt_tid = retire_tid_u1;
+  assign itp_rt_handle = retire_handle_u1;
+
+  // Outcome of the retired block
+  // The final block ended at an indirect slot when one of its block slots has
+  // type 4 or 5, since such a slot is always taken and ends the block. The
+  // slot types are those of the snapshot's hit entry, through the physical
+  // slot map.
+  wire [HC_FLUSH_KIND_W-1:0] oc_rec_kind_u2 = train_rec_u2[HC_RC_KIND_LSB+:HC_FLUSH_KIND_W];
+  wire [HC_TYPE_W-1:0] oc_rec_type_u2 = train_rec_u2[HC_RC_TYPE_LSB+:HC_TYPE_W];
+  wire [HC_SLOTS-1:0] oc_svalid_u2 = train_snap_u2[HC_SN_SVALID_LSB+:HC_SLOTS];
+  wire [HC_SLOTS-1:0] oc_phys_u2 = train_snap_u2[HC_SN_PHYS_LSB+:HC_SLOTS];
+  wire [HC_SLOTS-1:0] oc_slot_indirect_u2;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < HC_SLOTS; slot = slot + 1) begin : g_oc_slot
+      wire [HC_TYPE_W-1:0] slot_type = oc_phys_u2[slot] ?
+          train_snap_u2[HC_SN_ENTRY_LSB+HC_BTB_SLOT1_LSB+HC_SLOT_TYPE_LSB+:HC_TYPE_W] :
+          train_snap_u2[HC_SN_ENTRY_LSB+HC_BTB_SLOT0_LSB+HC_SLOT_TYPE_LSB+:HC_TYPE_W];
+
+      assign oc_slot_indirect_u2[slot] = oc_svalid_u2[slot]
+          && ((slot_type == HC_TYPE_IND) || (slot_type == HC_TYPE_INDCALL));
+    end
+  endgenerate
+
+  wire oc_misp_u2 = train_valid_u2 && train_rec_valid_u2
+                 && (oc_rec_kind_u2 == HC_FLUSH_MISPREDICT)
+                 && ((oc_rec_type_u2 == HC_TYPE_IND) || (oc_rec_type_u2 == HC_TYPE_INDCALL));
+  wire oc_ind_u2 = oc_misp_u2 || (train_valid_u2 && !train_rec_valid_u2 && (|oc_slot_indirect_u2));
+
+  reg oc_valid_u3;
+  reg oc_ind_u3;
+  reg oc_misp_u3;
+  reg [47:1] oc_target_u3;
+
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      oc_valid_u3  <= 1'b0;
+      oc_ind_u3    <= 1'b0;
+      oc_misp_u3   <= 1'b0;
+      oc_target_u3 <= {(HC_VADDR_W - 1) {1'b0}};
+    end else begin
+      oc_valid_u3 <= train_valid_u2;
+      oc_ind_u3 <= oc_ind_u2;
+      oc_misp_u3 <= oc_misp_u2;
+      oc_target_u3 <= oc_misp_u2 ? train_rec_u2[HC_RC_PC_LSB+:HC_VADDR_W-1] : {(HC_VADDR_W - 1) {1'b0}};
+    end
+  end
+
+  assign itp_oc_valid = oc_valid_u3;
+  assign itp_oc_ind = oc_ind_u3;
+  assign itp_oc_misp = oc_misp_u3;
+  assign itp_oc_target = oc_target_u3;
+
   // Observation points
   assign mon_grant_valid = grant_valid_s0;
   assign mon_grant_tid = grant_tid_s0;
@@ -674,6 +781,7 @@ module hc_bpu_top (
   assign mon_age_busy = age_busy;
   assign mon_override_valid = ovr_valid_s3;
   assign mon_override_tid = ovr_tid_s3;
+  assign mon_ind_override_valid = alloc_valid_s3 && ind_override_s3;
   assign mon_usealt = usealt_ctr;
   assign mon_grant_stall = grant_stall;
   assign mon_wait_blocked = wait_blocked;

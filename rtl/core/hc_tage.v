@@ -5,6 +5,8 @@
 // tables and read them, and in s2 the final block is rebuilt from the tagged
 // directions and registered with its override flag. In s3 the block goes into
 // the FTQ, and an override kills the thread's younger blocks and redirects it.
+// A block that ends at an indirect slot takes the indirect-target predictor's
+// target in s3, and a new target overrides the block like a new direction.
 
 `include "hc_widths.vh"
 
@@ -76,11 +78,19 @@ module hc_tage #(
     input wire       repair_valid,
     input wire [1:0] repair_tid,
 
+    // indirect-target prediction for the s3 block
+    input wire        itp_hit_s3,
+    input wire [47:1] itp_target_s3,
+
     // blocks in flight
     output reg       valid_s2,
     output reg [1:0] tid_s2,
     output reg       valid_s3,
     output reg [1:0] tid_s3,
+
+    // indirect end and indirect override of the s3 block
+    output wire ind_end_s3,
+    output wire ind_override_s3,
 
     // override
     output wire        ovr_valid_s3,
@@ -154,6 +164,7 @@ module hc_tage #(
   wire [HC_SLOTS-1:0] final_dir_s2;
   wire [HC_OFFSET_W-1:0] end_offset_s2;
   wire taken_s2;
+  wire ind_end_s2;
   wire [PcWidth-1:0] next_pc_s2;
   wire [HC_SLOTS-1:0] slot_valid_s2;
   wire [HC_SLOTS*HC_OFFSET_W-1:0] slot_offset_s2;
@@ -175,6 +186,7 @@ module hc_tage #(
   reg [HC_CKPT_W-1:0] ckpt_s3;
   reg [HC_SNAP_W-1:0] snap_s3;
   reg override_s3;
+  reg indirect_s3;
   reg [1:0] push_count_s3;
   reg [1:0] push_bits_s3;
   reg path_shift_s3;
@@ -337,6 +349,7 @@ module hc_tage #(
       .final_dir      (final_dir_s2),
       .end_offset     (end_offset_s2),
       .taken          (taken_s2),
+      .ends_indirect  (ind_end_s2),
       .next_pc        (next_pc_s2),
       .slot_valid     (slot_valid_s2),
       .slot_offset    (slot_offset_s2),
@@ -397,6 +410,7 @@ module hc_tage #(
       ckpt_s3       <= {HC_CKPT_W{1'b0}};
       snap_s3       <= {HC_SNAP_W{1'b0}};
       override_s3   <= 1'b0;
+      indirect_s3   <= 1'b0;
       push_count_s3 <= 2'd0;
       push_bits_s3  <= 2'd0;
       path_shift_s3 <= 1'b0;
@@ -408,6 +422,7 @@ module hc_tage #(
       ckpt_s3       <= ckpt_s2;
       snap_s3       <= snap_s2;
       override_s3   <= override_s2;
+      indirect_s3   <= ind_end_s2;
       push_count_s3 <= push_count_s2;
       push_bits_s3  <= push_bits_s2;
       path_shift_s3 <= path_shift_s2;
@@ -415,16 +430,30 @@ module hc_tage #(
     end
   end
 
+  // s3 indirect target
+  // Both sides of the compare come from flops, so the predictor's target adds
+  // no logic to the s1 to s0 loop.
+  wire [PcWidth-1:0] next_pc_s3 = payload_s3[HC_PL_NEXT_LSB+:PcWidth];
+  wire indirect_hit_s3 = indirect_s3 && itp_hit_s3;
+  wire [PcWidth-1:0] final_next_pc_s3 = indirect_hit_s3 ? itp_target_s3 : next_pc_s3;
+
+  assign ind_end_s3 = indirect_s3;
+  assign ind_override_s3 = indirect_hit_s3 && (itp_target_s3 != next_pc_s3);
+
   // s3, FTQ write and override
   assign alloc_valid_s3 = valid_s3 && !kill_s3;
   assign alloc_tid_s3 = tid_s3;
-  assign alloc_payload_s3 = payload_s3;
+  assign alloc_payload_s3[HC_PL_NEXT_LSB-1:0] = payload_s3[HC_PL_NEXT_LSB-1:0];
+  assign alloc_payload_s3[HC_PL_NEXT_LSB+:PcWidth] = final_next_pc_s3;
+  assign alloc_payload_s3[HC_PAYLOAD_W-1:HC_PL_NEXT_LSB+PcWidth] =
+      payload_s3[HC_PAYLOAD_W-1:HC_PL_NEXT_LSB+PcWidth];
   assign alloc_ckpt_s3 = ckpt_s3;
   assign alloc_snap_s3 = snap_s3;
 
-  assign ovr_valid_s3 = alloc_valid_s3 && override_s3;
+  // A TAGE override and an indirect override of one block are one override.
+  assign ovr_valid_s3 = alloc_valid_s3 && (override_s3 || ind_override_s3);
   assign ovr_tid_s3 = tid_s3;
-  assign ovr_next_pc_s3 = payload_s3[HC_PL_NEXT_LSB+:PcWidth];
+  assign ovr_next_pc_s3 = final_next_pc_s3;
   assign ovr_push_count_s3 = push_count_s3;
   assign ovr_push_bits_s3 = push_bits_s3;
   assign ovr_path_shift_s3 = path_shift_s3;

@@ -45,6 +45,7 @@ module hc_tage_pred (
     // final block
     output wire [ 3:0] end_offset,
     output wire        taken,
+    output wire        ends_indirect,
     output wire [47:1] next_pc,
     output wire [ 1:0] slot_valid,
     output wire [ 7:0] slot_offset,
@@ -81,6 +82,7 @@ module hc_tage_pred (
 
   wire                      first_taken;
   wire                      second_taken;
+  wire [     HC_TYPE_W-1:0] taken_type;
   wire [              47:1] next_window_pc;
   wire [      HC_SLOTS-1:0] block_cond;
 
@@ -158,6 +160,9 @@ module hc_tage_pred (
   assign end_offset = first_taken ? win_offset[3:0] : second_taken ? win_offset[7:4] : LastOffset;
   assign next_pc = first_taken ? win_target[46:0] :
                    second_taken ? win_target[93:47] : next_window_pc;
+
+  assign taken_type = first_taken ? win_type[2:0] : win_type[5:3];
+  assign ends_indirect = taken && ((taken_type == HC_TYPE_IND) || (taken_type == HC_TYPE_INDCALL));
 
   assign slot_valid[0] = win_valid[0];
   assign slot_valid[1] = win_valid[1] && !first_taken;
