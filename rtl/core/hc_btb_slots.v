@@ -71,12 +71,17 @@ module hc_btb_slots (
                             (delta == HC_DELTA_PREV) ? region_prev : region_same;
       wire from_stack = return_enable && (slot[HC_SLOT_TYPE_LSB+:HC_TYPE_W] == HC_TYPE_RET);
 
+      // A far indirect slot stores no target. It points at the next window
+      // until the indirect-target predictor replaces it in s3.
+      wire far = (delta == HC_DELTA_FAR);
+
       assign offset[i] = slot[HC_SLOT_OFF_LSB+:HC_OFFSET_W];
       assign branch_type[i] = slot[HC_SLOT_TYPE_LSB+:HC_TYPE_W];
       assign rvc[i] = slot[HC_SLOT_RVC_BIT];
       assign in_window[i] = slot[HC_SLOT_VALID_BIT] && (offset[i] >= start_offset);
       assign direction[i] = (branch_type[i] == HC_TYPE_COND) ? bim_direction[i] : 1'b1;
       assign target[i] = from_stack ? return_target :
+                         far ? next_window_pc :
                          {region, slot[HC_SLOT_TGT_LSB+:HC_SLOT_TGT_W]};
     end
   endgenerate

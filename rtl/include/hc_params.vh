@@ -49,6 +49,7 @@ localparam integer HC_SLOT_W         = `HC_SLOT_W;
 localparam [1:0] HC_DELTA_SAME = 2'b00;
 localparam [1:0] HC_DELTA_NEXT = 2'b01;
 localparam [1:0] HC_DELTA_PREV = 2'b11;
+localparam [1:0] HC_DELTA_FAR  = 2'b10;  // indirect slot, target out of reach
 localparam integer HC_REGION_LSB = 21;
 
 // BTB entry layout
