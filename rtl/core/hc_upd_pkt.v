@@ -80,15 +80,19 @@ module hc_upd_pkt (
   wire rec_notbranch = rec_present & (rec_kind == HC_FLUSH_NOTBRANCH);
 
   // Target region against the block
+  // A taken indirect jump or call out of reach is kept as a far slot, with
+  // delta 10 and zero target bits, and compares equal to any other far target.
   wire [REGION_W-1:0] region_diff = rec_pc[HC_VADDR_W-1:HC_REGION_LSB] - start_pc[HC_VADDR_W-1:HC_REGION_LSB];
-  wire target_storable = (region_diff == {REGION_W{1'b0}})
-                       | (region_diff == {{(REGION_W-1){1'b0}}, 1'b1})
-                       | (&region_diff);
-  wire [HC_SLOT_DELTA_W-1:0] target_delta = region_diff[HC_SLOT_DELTA_W-1:0];
+  wire in_reach = (region_diff == {REGION_W{1'b0}})
+                | (region_diff == {{(REGION_W-1){1'b0}}, 1'b1})
+                | (&region_diff);
+  wire rec_indirect = (rec_type == HC_TYPE_IND) | (rec_type == HC_TYPE_INDCALL);
+  wire far_target = rec_taken & rec_indirect & ~in_reach;
+  wire target_storable = in_reach | far_target;
+  wire [HC_SLOT_DELTA_W-1:0] target_delta = far_target ? HC_DELTA_FAR : region_diff[HC_SLOT_DELTA_W-1:0];
+  wire [HC_SLOT_TGT_W-1:0] stored_bits = far_target ? {HC_SLOT_TGT_W{1'b0}} : rec_pc[HC_REGION_LSB-1:1];
 
-  wire [HC_SLOT_W-1:0] new_slot = {
-    1'b1, rec_offset, rec_type, rec_rvc, target_delta, rec_pc[HC_REGION_LSB-1:1]
-  };
+  wire [HC_SLOT_W-1:0] new_slot = {1'b1, rec_offset, rec_type, rec_rvc, target_delta, stored_bits};
 
   // Way views
   wire [HC_BTB_WAYS-1:0] snap_way_hit = snap_hit ? (4'b0001 << snap_way) : 4'b0000;
@@ -129,10 +133,9 @@ module hc_upd_pkt (
   wire found_slot = ~slot_at_offset[0];
   wire [HC_SLOT_W-1:0] found_bits = found_slot ? window_slot1 : window_slot0;
 
-  // A stored delta of 2'b10 never matches, because only storable targets are written.
   wire same_target = target_storable
                    & (found_bits[HC_SLOT_DELTA_LSB+:HC_SLOT_DELTA_W] == target_delta)
-                   & (found_bits[HC_SLOT_TGT_LSB+:HC_SLOT_TGT_W] == rec_pc[HC_REGION_LSB-1:1]);
+                   & (found_bits[HC_SLOT_TGT_LSB+:HC_SLOT_TGT_W] == stored_bits);
   wire kind_differs = (found_bits[HC_SLOT_TYPE_LSB+:HC_TYPE_W] != rec_type)
                     | (found_bits[HC_SLOT_RVC_BIT] != rec_rvc);
   wire slot_stale = kind_differs | (rec_taken & ~same_target);

@@ -7,7 +7,7 @@ build=${UPD_BUILD:-$root/build/unit/upd}
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
-tests=${UPD_TESTS:-"loop reuse alloc slots equal window_loop full conflict sweep tage wait aging age_period age_enable"}
+tests=${UPD_TESTS:-"loop reuse alloc slots equal far window_loop full conflict sweep tage wait aging age_period age_enable"}
 seeds=${UPD_SEEDS:-"1 2 3 4 5 6 7 8"}
 passed=0
 failed=0

@@ -117,6 +117,11 @@ module tb_hc_upd;
   localparam int EvLoopKept = 21;
   localparam int EvLoopEndedBySlot = 22;
   localparam int EvLoopEndedByInsert = 23;
+  localparam int EvFarInsert = 24;
+  localparam int EvFarAllocate = 25;
+  localparam int EvFarRetarget = 26;
+  localparam int EvFarKept = 27;
+  localparam int EvFarToNear = 28;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -1041,6 +1046,104 @@ module tb_hc_upd;
                 "unstorable and not-taken records write nothing");
   endtask
 
+  // Far indirect targets: stored with delta 10 and zero target bits, compared as stored
+  task automatic test_far();
+    bit [ 47:0] pc = 48'h0000_0900_0040;
+    bit [ 76:0] entry = make_entry(2, pc, 31'b0, make_slot(4'd2, HC_TYPE_COND, 0, 2'b00, 20'h00100));
+    bit [475:0] snap = make_snap(1, 2'd1, 4'b0011, entry, 4'b0101, 2'b00, 2'b01, pc);
+    bit [ 47:0] far_up = 48'h0000_7f00_1234;
+    bit [ 47:0] far_down = 48'h0000_0100_0f00;
+    bit [ 76:0] slot1_all = 77'h7FFF_FFFF << 31;
+    bit [ 76:0] slot1_fields = 77'h3FF_FFFF << 31;
+    bit [ 47:0] alloc_pc = 48'h0000_0b00_0060;
+
+    finish_sweep();
+
+    // Insert beside a valid slot 0
+    clear_logs();
+    train_q.push_back(with_record(
+                      make_train(2, snap), HC_FLUSH_MISPREDICT, 4'd9, HC_TYPE_IND, 0, 1, far_up));
+    drain();
+    expect_true(btb_log.size() == 1, $sformatf("far insert: %0d BTB writes", btb_log.size()));
+    if (btb_log.size() > 0) begin
+      expect_true(btb_log[0].en == 4'b0010 && btb_log[0].mask == slot1_all,
+                  "far insert goes to slot 1 of the window way");
+      expect_true(btb_log[0].data[61] && btb_log[0].data[60:57] == 4'd9 &&
+                      btb_log[0].data[56:54] == HC_TYPE_IND && !btb_log[0].data[53],
+                  "far insert offset, type and flag");
+      expect_true(btb_log[0].data[52:51] == 2'b10 && btb_log[0].data[50:31] == 20'h0,
+                  "far insert stores delta 10 and zero target bits");
+    end
+
+    // Another far target of the same branch finds the slot as stored
+    clear_logs();
+    train_q.push_back(with_record(
+                      make_train(2, snap), HC_FLUSH_MISPREDICT, 4'd9, HC_TYPE_IND, 0, 1, far_down));
+    drain();
+    expect_true(btb_log.size() == 0, "a far slot is written again for another far target");
+
+    // A near target rewrites the far slot
+    clear_logs();
+    train_q.push_back(with_record(
+                      make_train(2, snap), HC_FLUSH_MISPREDICT, 4'd9, HC_TYPE_IND, 0, 1,
+                      48'h0000_0920_0400));
+    drain();
+    expect_true(btb_log.size() == 1, $sformatf("far to near: %0d BTB writes", btb_log.size()));
+    if (btb_log.size() > 0) begin
+      expect_true(btb_log[0].en == 4'b0010 && btb_log[0].mask == slot1_fields,
+                  "far to near writes type, flag, delta and target");
+      expect_true(btb_log[0].data[52:51] == 2'b01 && btb_log[0].data[50:31] == 20'h00200,
+                  "far to near stores the region delta and target bits");
+    end
+
+    // A far target of another indirect type makes it far again
+    clear_logs();
+    train_q.push_back(with_record(
+                      make_train(2, snap), HC_FLUSH_MISPREDICT, 4'd9, HC_TYPE_INDCALL, 1, 1,
+                      far_up));
+    drain();
+    expect_true(btb_log.size() == 1, $sformatf("near to far: %0d BTB writes", btb_log.size()));
+    if (btb_log.size() > 0) begin
+      expect_true(btb_log[0].mask == slot1_fields && btb_log[0].data[56:54] == HC_TYPE_INDCALL &&
+                      btb_log[0].data[53] && btb_log[0].data[52:51] == 2'b10 &&
+                      btb_log[0].data[50:31] == 20'h0,
+                  "near to far rewrites the slot as far");
+    end
+
+    // A far jump target is still not storable and clears the slot
+    clear_logs();
+    train_q.push_back(with_record(
+                      make_train(2, snap), HC_FLUSH_MISPREDICT, 4'd9, HC_TYPE_JUMP, 1, 1, far_up));
+    drain();
+    expect_true(btb_log.size() == 1 && btb_log[0].mask == (77'b1 << 61) && !btb_log[0].data[61],
+                "a far jump target clears the slot");
+
+    // Allocation of a new entry for a far indirect call
+    clear_logs();
+    train_q.push_back(with_record(
+                      make_train(
+                          1, make_snap(0, 0, 4'b0000, 77'b0, 0, 0, 0, alloc_pc)
+                      ),
+                      HC_FLUSH_MISPREDICT,
+                      4'd3,
+                      HC_TYPE_INDCALL,
+                      0,
+                      1,
+                      far_down
+                      ));
+    drain();
+    expect_true(btb_log.size() == 1, $sformatf("far allocation: %0d BTB writes", btb_log.size()));
+    if (btb_log.size() > 0) begin
+      expect_true(btb_log[0].en == 4'b0001 && btb_log[0].mask == '1, "far allocation in way 0");
+      expect_true(btb_log[0].data[76] && btb_log[0].data[75:74] == 2'd1 &&
+                      btb_log[0].data[73:62] == tag_of(alloc_pc) && btb_log[0].data[30] &&
+                      btb_log[0].data[29:26] == 4'd3 && btb_log[0].data[25:23] == HC_TYPE_INDCALL &&
+                      btb_log[0].data[21:20] == 2'b10 && btb_log[0].data[19:0] == 20'h0 &&
+                      !btb_log[0].data[61],
+                  "far allocation writes a far slot 0 and an invalid slot 1");
+    end
+  endtask
+
   // Equal slot offsets: an insert replaces slot 1
   task automatic test_equal();
     bit [47:0] pc = 48'h0000_0500_0200;
@@ -1788,7 +1891,12 @@ module tb_hc_upd;
       EvRecordSameCycle,
       EvLoopKept,
       EvLoopEndedBySlot,
-      EvLoopEndedByInsert
+      EvLoopEndedByInsert,
+      EvFarInsert,
+      EvFarAllocate,
+      EvFarRetarget,
+      EvFarKept,
+      EvFarToNear
   };
 
   initial begin
@@ -1817,6 +1925,7 @@ module tb_hc_upd;
       "alloc":       test_alloc();
       "slots":       test_slots();
       "equal":       test_equal();
+      "far":         test_far();
       "window_loop": test_window_loop();
       "full":        test_full();
       "conflict":    test_conflict();

@@ -246,6 +246,11 @@ enum Event : unsigned {
   kLoopKept,
   kLoopEndedBySlot,
   kLoopEndedByInsert,
+  kFarInsert,
+  kFarAllocate,
+  kFarRetarget,
+  kFarKept,
+  kFarToNear,
   kEvents
 };
 
@@ -255,7 +260,8 @@ const char *const kEventName[kEvents] = {
     "blocked cycle",   "grant_stall",   "aging start",       "aging end",       "aging write",
     "aging read wait", "aging port wait", "buffer port wait", "record aged",     "aging meets allocation",
     "aging trigger while running", "record pushed as its row ages", "window loop kept",
-    "loop ended by the other slot", "loop ended by the insert"};
+    "loop ended by the other slot", "loop ended by the insert", "far slot inserted",
+    "far slot allocated", "far slot retargeted", "far slot kept", "far slot made near"};
 
 // A second reading of the window-loop rule, kept apart from the shared rules so that the slot an
 // insert replaces is checked twice. The flags drop the rule or one exclusion, which tells whether
@@ -281,6 +287,146 @@ unsigned replaced_slot(uint64_t start_pc, const std::array<hc::Slot, 2> &slots,
   }
   if (rule && loop[0] != loop[1]) return loop[0] ? 1 : 0;
   return slots[0].offset > slots[1].offset ? 0 : 1;
+}
+
+// BTB update with far slots
+// The shared rules do not know region delta 10 yet, so the BTB write is worked out here again
+// from the specification, section BTB update, for every block. A taken indirect jump or call
+// whose target is out of reach is stored as delta 10 with zero target bits, and every slot
+// target is compared as its delta and target bits. Where neither a far target nor a far slot
+// takes part, the shared rules must give the same write.
+constexpr unsigned kDeltaFar = 2;
+
+struct BtbUpdate {
+  hc::BtbWrite write;
+  bool allocated = false;
+  bool far_record = false;
+  bool far_slot = false;  // the record met a far slot at its offset
+};
+
+BtbUpdate btb_update(const hc::Block &block, const hc::FlushRecord &record,
+                     const hc::RecentRows &recent, uint16_t lfsr) {
+  BtbUpdate result;
+  hc::BtbWrite &write = result.write;
+  const hc::Snapshot &snap = block.snapshot;
+  unsigned set = hc::btb_set(block.start_pc, block.tid);
+  unsigned tag = hc::btb_tag(block.start_pc);
+
+  // View of each way and the window way
+  std::array<u128, hc::kBtbWays> view{};
+  int window_way = -1;
+  for (unsigned way = 0; way < hc::kBtbWays; way++) {
+    bool known = true;
+    if (const u128 *newest = recent.btb(set, way)) {
+      view[way] = *newest;
+    } else if (snap.hit && snap.way == way) {
+      view[way] = snap.entry;
+    } else {
+      view[way] = u128((snap.valids >> way) & 1) << hc::kValidBit;
+      known = false;
+    }
+    if (window_way < 0 && known && hc::entry_valid(view[way]) && hc::entry_tid(view[way]) == block.tid &&
+        hc::entry_tag(view[way]) == tag) {
+      window_way = int(way);
+    }
+  }
+
+  // Stored form of the record's target
+  unsigned delta = 0;
+  bool storable = hc::storable_delta(record.pc, block.start_pc, delta);
+  uint32_t bits = uint32_t(record.pc >> 1) & 0xFFFFF;
+  bool indirect = record.type == hc::kIndirect || record.type == hc::kIndirectCall;
+  if (!storable && record.taken && indirect) {
+    storable = true;
+    delta = kDeltaFar;
+    bits = 0;
+    result.far_record = true;
+  }
+  hc::Slot fresh;
+  fresh.valid = true;
+  fresh.offset = record.offset;
+  fresh.type = record.type;
+  fresh.rvc = record.rvc;
+  fresh.delta = delta;
+  fresh.target_bits = bits;
+
+  int found = -1;
+  if (window_way >= 0) {
+    for (unsigned index = 0; index < 2 && found < 0; index++) {
+      hc::Slot slot = hc::get_slot(view[window_way], index);
+      if (slot.valid && slot.offset == record.offset) found = int(index);
+    }
+  }
+  if (!record.valid) return result;
+
+  if (record.kind == hc::kNotBranch) {
+    if (found < 0) return result;
+    write.valid = true;
+    write.way = unsigned(window_way);
+    write.mask = hc::field_mask(hc::slot_lsb(found) + hc::kSlotValidBit, 1);
+    write.data = view[window_way] & ~write.mask;
+  } else if (record.kind == hc::kMispredict && found >= 0) {
+    hc::Slot slot = hc::get_slot(view[window_way], found);
+    result.far_slot = slot.delta == kDeltaFar;
+    bool kind_differs = slot.type != record.type || slot.rvc != record.rvc;
+    bool target_differs = !storable || slot.delta != delta || slot.target_bits != bits;
+    if (!record.taken && kind_differs) {
+      write.valid = true;
+      write.way = unsigned(window_way);
+      write.mask = hc::field_mask(hc::slot_lsb(found) + hc::kSlotRvcBit, 4);
+      hc::Slot rewritten = slot;
+      rewritten.type = record.type;
+      rewritten.rvc = record.rvc;
+      write.data = hc::put_slot(view[window_way], found, rewritten);
+    } else if (record.taken && (kind_differs || target_differs)) {
+      write.valid = true;
+      write.way = unsigned(window_way);
+      if (storable) {
+        write.mask = hc::field_mask(hc::slot_lsb(found), hc::kSlotRewriteWidth);
+        hc::Slot rewritten = fresh;
+        rewritten.offset = slot.offset;
+        write.data = hc::put_slot(view[window_way], found, rewritten);
+      } else {
+        write.mask = hc::field_mask(hc::slot_lsb(found) + hc::kSlotValidBit, 1);
+        write.data = view[window_way] & ~write.mask;
+      }
+    }
+  } else if (record.kind == hc::kMispredict && record.taken && storable) {
+    write.valid = true;
+    if (window_way >= 0) {
+      std::array<hc::Slot, 2> slots = {hc::get_slot(view[window_way], 0),
+                                       hc::get_slot(view[window_way], 1)};
+      unsigned replaced = !slots[0].valid ? 0
+                          : !slots[1].valid
+                              ? 1
+                              : replaced_slot(block.start_pc, slots, record, true, true, true);
+      write.way = unsigned(window_way);
+      write.mask = hc::field_mask(hc::slot_lsb(replaced), hc::kSlotWidth);
+      write.data = hc::put_slot(view[window_way], replaced, fresh);
+    } else {
+      int victim = -1;
+      for (unsigned way = 0; way < hc::kBtbWays && victim < 0; way++) {
+        if (!hc::entry_valid(view[way])) victim = int(way);
+      }
+      write.way = victim >= 0 ? unsigned(victim) : unsigned(lfsr & 3);
+      u128 entry = hc::put_slot(0, 0, fresh);
+      entry = hc::set_field(entry, hc::kTagLsb, hc::kTagWidth, tag);
+      entry = hc::set_field(entry, hc::kTidLsb, 2, block.tid);
+      entry = hc::set_field(entry, hc::kValidBit, 1, 1);
+      write.mask = hc::kEntryMask;
+      write.data = entry;
+      result.allocated = true;
+    }
+  }
+  if (write.valid) write.set = set;
+  return result;
+}
+
+bool same_write(const hc::BtbWrite &first, const hc::BtbWrite &second) {
+  if (first.valid != second.valid) return false;
+  return !first.valid || (first.way == second.way && first.set == second.set &&
+                          first.mask == second.mask &&
+                          (first.data & first.mask) == (second.data & second.mask));
 }
 
 // Cycle model of hc_upd
@@ -693,6 +839,28 @@ int Unit::step(const Retire &retire, bool age_enable, unsigned age_period, const
     unsigned usealt_before = usealt[retire.tid];
     staged_packet_ = hc::train(block, outcome, recent_, lfsr_, usealt[retire.tid]);
     staged_ = true;
+
+    // The BTB write with far slots replaces the shared one. A far allocation steps the
+    // LFSR once, unless a tagged allocation attempt already did.
+    BtbUpdate update = btb_update(block, outcome.record, recent_, lfsr_before);
+    if (!update.far_record && !update.far_slot &&
+        !same_write(update.write, staged_packet_.btb)) {
+      errors += mismatch("BTB write of the shared rules", "the far-slot reading's write",
+                         "a different write");
+    }
+    if (update.far_record && update.allocated) lfsr_ = hc::lfsr_next(lfsr_before);
+    const hc::BtbWrite &far_write = update.write;
+    if (update.far_record && far_write.valid) {
+      if (update.allocated) events[kFarAllocate]++;
+      else if (far_write.mask == hc::field_mask(hc::slot_lsb(0), hc::kSlotWidth) ||
+               far_write.mask == hc::field_mask(hc::slot_lsb(1), hc::kSlotWidth))
+        events[kFarInsert]++;
+      else events[kFarRetarget]++;
+    }
+    if (update.far_slot && !far_write.valid && outcome.record.taken) events[kFarKept]++;
+    if (update.far_slot && far_write.valid && outcome.record.taken && !update.far_record)
+      events[kFarToNear]++;
+    staged_packet_.btb = update.write;
     errors += check_insert(block, outcome.record, staged_packet_.btb);
     if (lfsr_ != lfsr_before) events[kLfsrStep]++;
     if (usealt[retire.tid] != usealt_before) events[kUseAltChange]++;
@@ -832,6 +1000,13 @@ uint64_t random_target(uint64_t pc, unsigned offset) {
   return target & hc::kVaddrMask;
 }
 
+// A target at least two regions away, which only an indirect slot can keep, as a far slot
+uint64_t far_target(uint64_t pc) {
+  uint64_t distance = uint64_t(2 + rng.below(4000)) << 21;
+  uint64_t region = rng.chance(50) ? (pc >> 21 << 21) + distance : (pc >> 21 << 21) - distance;
+  return (region | ((rng.next() & 0xFFFFF) << 1)) & hc::kVaddrMask;
+}
+
 Context new_context(const Context *share) {
   Context context;
   context.tid = rng.below(4);
@@ -883,6 +1058,10 @@ hc::Block predict(const Context &context) {
         slot.delta = 0;
         slot.target_bits = uint32_t(hc::window_pc(pc, rng.chance(80) ? rng.below(slot.offset + 1)
                                                                      : rng.below(16)) >> 1) & 0xFFFFF;
+      }
+      if (slot.type >= hc::kIndirect && rng.chance(30)) {
+        slot.delta = kDeltaFar;
+        slot.target_bits = 0;
       }
       entry = hc::put_slot(entry, index, slot);
     }
@@ -953,9 +1132,22 @@ Retire make_retire(const Context &context) {
       type = 0;
       taken = false;
     }
+    bool rvc = rng.chance(30);
+
+    // Far indirect targets, and a far slot meeting another far target of its own kind
+    bool indirect = type == hc::kIndirect || type == hc::kIndirectCall;
+    if (kind == hc::kMispredict && indirect && rng.chance(30)) pc = far_target(block.start_pc);
+    for (unsigned i = 0; kind == hc::kMispredict && i < block.slots; i++) {
+      hc::Slot slot = hc::get_slot(block.snapshot.entry, block.slot[i].phys);
+      if (slot.offset != offset || slot.delta != kDeltaFar || !rng.chance(50)) continue;
+      type = slot.type;
+      rvc = slot.rvc;
+      taken = true;
+      pc = far_target(block.start_pc);
+    }
     retire.rec_valid = true;
     retire.rec = uint64_t(kind) << rc::kKind | uint64_t(offset) << rc::kOffset |
-                 uint64_t(type) << rc::kType | uint64_t(rng.chance(30)) << rc::kRvc |
+                 uint64_t(type) << rc::kType | uint64_t(rvc) << rc::kRvc |
                  uint64_t(taken) << rc::kTaken | ((pc & hc::kVaddrMask) >> 1) << rc::kPc;
     retire.cut_valid = true;
     retire.cut_offset = offset;
