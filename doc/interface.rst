@@ -153,9 +153,12 @@ Indirect-target predictor port
 
 These ports connect by name to the indirect-target predictor (indirect-target
 predictor interface). Their values are defined in the specification, section
-Indirect-target predictor port. Every output comes from a flop or from the
-s1 block's registered state through the thread multiplexer. With the
-predictor absent, ``itp_hit`` and ``itp_target`` are tied low.
+Indirect-target predictor port. The lookup outputs come from the s1 block's
+registered state through the thread multiplexer and the outcome outputs from
+flops. The allocation and retire outputs are decoded from s3 and u1 flops in
+their cycle, and ``itp_al_ovr`` and ``itp_al_target`` also depend on
+``itp_hit`` and ``itp_target`` of the same cycle. With the predictor absent,
+``itp_hit`` and ``itp_target`` are tied low.
 
 ===================  ===  =====  ==========================================================
 Port                 Dir  Width  Meaning
@@ -224,16 +227,16 @@ Offset        Name                 Type  Reset        Fields
 0x108+0x20t   ``COND_T{t}``        RW    0            Retired conditional branches of thread t
 0x110+0x20t   ``MISP_T{t}``        RW    0            Retired conditional mispredictions of thread t
 0x180         ``DROPPED``          RW    0            Training packets dropped
-0x188         ``OVERRIDES``        RW    0            TAGE overrides
+0x188         ``OVERRIDES``        RW    0            Overrides in s3 (TAGE and indirect)
 0x190         ``PROTO_ERR``        RW    0            Protocol errors
 ============  ===================  ====  ===========  ==================================================
 
 Every counter is 64 bits wide. Unused bits read as zero and ignore
 writes. When an error sets a ``STATUS`` bit in the cycle of a W1C write
 to it, the bit stays set. ``OVERRIDES`` counts the blocks overridden in
-s3 (spec, Tagged tables). Byte strobes apply to every
-writable field. ``STATUS.SWEEP_BUSY`` is set for the whole
-initialization sweep.
+s3 (spec, Override (s3) and Indirect-target predictor port). Byte
+strobes apply to every writable field. ``STATUS.SWEEP_BUSY`` is set for
+the whole initialization sweep.
 
 Each 64-bit counter is two words, low word at the offset and high word at
 offset + 4. Reading the low word latches the counter's high word, and a

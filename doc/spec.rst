@@ -174,7 +174,10 @@ delta::
 Delta code 10 marks an indirect slot (type 4 or 5) whose target lies out
 of the BTB's reach. Its target is the start of the next window,
 ``{pc[47:5] + 1, 5'b0}``, and the indirect-target predictor can replace it
-in s3 (section Indirect-target predictor port).
+in s3 (section Indirect-target predictor port). The code alone decides this.
+A not-taken mispredict record rewrites only the type and compressed flag of
+its slot (section BTB update), so a far slot can end up with another type,
+and it keeps the next window as its target.
 
 The slots of the block are the slots in the window whose offset is at
 most the end offset. These are the slots reported at the fetch-target
@@ -934,6 +937,10 @@ FTQ snapshot and flush-record RAMs         use-alternate counters, allocation LF
 FTQ snapshot and flush-record RAMs         hc_regs counters, aging branch count        Every term of ``stat_cond`` and ``stat_misp`` is a product with
                                                                                        ``train_valid_u2`` that the read data does not bypass, and both counters
                                                                                        add only under ``stat_valid``.
+FTQ snapshot and flush-record RAMs         ``itp_oc_ind``, ``itp_oc_misp``,            The u3 outcome flops are reset, and each loads a product with
+                                           ``itp_oc_target`` (predictor training)      ``train_valid_u2``. ``itp_oc_valid`` (reset, loaded from
+                                                                                       ``train_valid_u2``) qualifies them, and the predictor reads them only
+                                                                                       under it.
 FTQ checkpoint RAM                         history head and path, return-stack         Restored only under ``repair_valid``, which needs the flop
                                            pointer, top and entries                    ``fl_valid_u1``. A live block's checkpoint is written at allocation, and
                                                                                        a restart clears the state without reading it.
@@ -944,8 +951,9 @@ FTQ thread rings                           presented handle, fetched flags      
 Retire handle while idle                   FTQ free list                               The handle is decoded first and ``rt_ok_u1`` masks the one-hot. A shift
                                                                                        of the retire bit by an unknown handle would give an unknown vector.
 Flush handle while idle                    discard vector, ring pointers and counts    Every term is masked by ``fl_ok_u1``, which needs ``fl_valid_u1``.
-BTB, bimodal and tagged tables             s1 to s3 valids, override, redirects        The sweep writes every row before the first grant, and older read data
-                                                                                       is masked by ``valid_s1`` to ``valid_s3``.
+BTB, bimodal and tagged tables             s1 to s3 valids, override, redirects,       The sweep writes every row before the first grant, and older read data
+                                           ``itp_al_ind``, ``itp_al_ovr``              is masked by ``valid_s1`` to ``valid_s3``. The predictor reads the
+                                                                                       allocation fields only under ``itp_al_valid``.
 Write buffer packet arrays                 grants, blocked count                       A packet is read only under its pending bits, which are reset.
 Recent-row keys and data                   none (u2 packet data only)                  Lookups are masked by the reset row valids.
 s2 and s3 fold copies of hc_ghr            thread folds                                Loaded only for a live override (``ovr_valid_s3``).
