@@ -98,7 +98,8 @@ and statistic from the reference model's training rules (``train()``
 and the recent-row records in ``dv/model/hc_rules.cc``), called through
 DPI-C from a cycle model of the write buffer, aging sweep and write wait
 bound written from the specification (``dv/unit/upd/upd_ref.cc``). The
-hc_ftq unit testbench compares every port, cycle by cycle, with a queue
+BTB write is the exception, because the model does not know far slots
+yet (below). The hc_ftq unit testbench compares every port, cycle by cycle, with a queue
 model written from the specification in SystemVerilog
 (``dv/unit/ftq/ftq_model_pkg.sv``), which holds the per-thread rings, the
 free entries and each entry's resolve, cut and flush-record state. The
@@ -235,6 +236,33 @@ Inserted-branch exclusion dropped            hc_upd ``window_loop``, random seed
 The program ``windowloop`` holds only conditional branches, so the
 top-level test does not reach either exclusion. It passed with the
 other-slot exclusion dropped.
+
+Far slots in the hc_upd testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``upd_ref.cc`` works out the BTB write of every retired block again from
+the specification (BTB update), with far slots: a taken indirect jump or
+call whose target is out of reach is stored with delta 10 and zero target
+bits, and slot targets are compared as delta and target bits. This write
+replaces the one of the shared training rules, and a far allocation steps
+the LFSR once. Where neither a far record nor a far slot at the record's
+offset takes part, the two writes must be equal, and a run fails
+otherwise.
+
+The directed test ``far`` inserts a far indirect jump beside a valid slot,
+repeats it with another far target (no write), gives it a near target,
+makes it far again as an indirect call, clears it with a far jump target
+and allocates a new entry for a far indirect call. The expected writes are
+written in the test from the rule. In the random runs three in ten taken
+indirect records get a far target, three in ten crafted indirect slots
+are far, and a record at a far slot's offset takes that slot's type and
+flag and a new far target half of the time. A random run fails when no
+far insert, far allocation, far retarget, kept far slot or far slot given
+a near target was seen.
+
+We ran ``far`` and random seed 1 against the hc_upd_pkt of the tree
+before far slots, and against one that stores the record's target bits
+for a far slot. Both runs failed in both cases.
 
 hc_upd_tage testbench
 ~~~~~~~~~~~~~~~~~~~~~
