@@ -220,7 +220,11 @@ The outputs are compared as their consumers read them:
    * - ``train_*`` other than ``train_valid_u2``
      - ``train_valid_u2``
      - hc_upd reads the packet only under ``train_valid_u2``.
-   * - ``alloc_handle_s3``, ``thread_entries``, ``err_*`` and the three valids
+   * - ``retire_tid_u1`` and ``retire_handle_u1``
+     - ``retire_valid_u1``
+     - The indirect-target predictor reads the retire export only under its
+       valid.
+   * - ``alloc_handle_s3``, ``thread_entries``, ``err_*`` and the four valids
      - always
      -
 

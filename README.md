@@ -637,3 +637,12 @@ a weakness that a test, review or probe found, with its reason.
     55 times in a row (40 of them eight at a time). The cause was not
     found. `make elab` now starts a Yosys run that dies by a signal once
     more and says so, and a second such death fails it.
+19. The indirect-target predictor port group and the far slots (region
+    delta 10) are built but not yet checked at the top level. The
+    reference model does not know far slots, and the testbench ties
+    `itp_hit` and `itp_target` low and leaves the predictor outputs
+    open. Far slots in training are checked only by the hc_upd unit
+    testbench, against its own reading of the BTB update rule, and the
+    retire export only by the hc_ftq unit testbench. No synthesis run
+    has timed the override compare, which takes `itp_target` from a
+    port.
