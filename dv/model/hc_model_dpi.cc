@@ -1,6 +1,8 @@
 // DPI-C wrappers around the reference model
 #include "hc_model_dpi.h"
 
+#include <cstdio>
+
 #include "hc_model.h"
 
 namespace {
@@ -116,4 +118,56 @@ int hcm_status_errors(void) { return int(model.status_errors()); }
 int hcm_clear_errors(int w1c) {
   model.clear_errors(unsigned(w1c));
   return 0;
+}
+
+// Indirect-target predictor calls not yet modelled report a mismatch, so no
+// check passes before the model can make it.
+namespace {
+
+int not_modelled(const char *call) {
+  std::printf("MISMATCH %s: not modelled yet\n", call);
+  return 1;
+}
+
+}  // namespace
+
+int hcm_itp_ctrl_write(int) { return not_modelled("hcm_itp_ctrl_write"); }
+
+int hcm_itp_age_period(int) { return not_modelled("hcm_itp_age_period"); }
+
+int hcm_itp_lookup(int, const svBitVecVal *, const svBitVecVal *) { return not_modelled("hcm_itp_lookup"); }
+
+int hcm_itp_predict(int, long long) { return not_modelled("hcm_itp_predict"); }
+
+int hcm_itp_ind_override(int, int) { return not_modelled("hcm_itp_ind_override"); }
+
+int hcm_itp_alloc(int, int, int, int, long long) { return not_modelled("hcm_itp_alloc"); }
+
+int hcm_itp_record(int, int, const svBitVecVal *) { return not_modelled("hcm_itp_record"); }
+
+int hcm_itp_retire(int, int) { return not_modelled("hcm_itp_retire"); }
+
+int hcm_itp_outcome(int, int, long long) { return not_modelled("hcm_itp_outcome"); }
+
+int hcm_itp_packet(int, int) { return not_modelled("hcm_itp_packet"); }
+
+int hcm_itp_write(int, int, const svBitVecVal *, const svBitVecVal *, int) {
+  return not_modelled("hcm_itp_write");
+}
+
+int hcm_itp_enable(int) { return not_modelled("hcm_itp_enable"); }
+
+long long hcm_itp_counter(int) {
+  not_modelled("hcm_itp_counter");
+  return -1;
+}
+
+int hcm_itp_lfsr(void) {
+  not_modelled("hcm_itp_lfsr");
+  return -1;
+}
+
+long long hcm_itp_provider_count(int) {
+  not_modelled("hcm_itp_provider_count");
+  return -1;
 }
