@@ -31,12 +31,26 @@ std::string thread_name(const char *what, unsigned tid) {
 
 }  // namespace
 
+OutcomeExport indirect_outcome(const Block &block, const Outcome &outcome) {
+  const FlushRecord &record = outcome.record;
+  OutcomeExport result;
+  result.valid = true;
+  result.misp = record.valid && record.kind == kMispredict &&
+                (record.type == kIndirect || record.type == kIndirectCall);
+  result.target = result.misp ? record.pc & kVaddrMask : 0;
+  result.ind = result.misp || (!record.valid && ends_indirect(block));
+  return result;
+}
+
 Model::Model() = default;
 
+// The predictor's attachment is part of the bench, not of the reset domain
 void Model::reset() {
   bool keep_echo = echo;
+  bool keep_attached = itp_attached_;
   *this = Model();
   echo = keep_echo;
+  itp_attached_ = keep_attached;
 }
 
 bool Model::sweep_done() const {
@@ -91,6 +105,19 @@ void Model::leave(Thread &thread, size_t count, int64_t until) {
   thread.leaving.insert(thread.leaving.end(), count, until);
 }
 
+unsigned Model::lowest_free() const {
+  for (unsigned index = 0; index < kFtqEntries; index++) {
+    if (!entries_[index].held && entries_[index].free_from <= now_) return index;
+  }
+  return kFtqEntries;
+}
+
+// The predictor's registered hit and target of this cycle, 48-bit
+bool Model::predictor_hit(uint64_t &target) const {
+  target = 0;
+  return false;
+}
+
 void Model::protocol_error(unsigned bit) {
   errors_ |= bit;
   proto_errors_++;
@@ -138,6 +165,14 @@ int Model::cycle(int64_t number) {
   override_seen_ = false;
   tage_written_.fill(0);
   aged_rows_.clear();
+  alloc_export_ = AllocExport();
+  retire_export_ = RetireExport();
+  outcome_export_ = OutcomeExport();
+  ind_override_due_ = false;
+  ind_override_seen_ = false;
+  alloc_export_seen_ = false;
+  retire_export_seen_ = false;
+  outcome_export_seen_ = false;
   return result;
 }
 
@@ -155,7 +190,7 @@ int Model::age_period(unsigned period) {
 }
 
 // Pipeline work at the start of the cycle, after the control writes: the s1
-// tagged read, the s2 evaluation and the s3 override.
+// tagged read, the s2 evaluation, the s3 target and override, and the exports.
 void Model::advance() {
   if (advanced_) return;
   advanced_ = true;
@@ -167,11 +202,33 @@ void Model::advance() {
     }
   }
 
+  // s3 takes the predictor's target for a block that ends at an indirect slot
   for (unsigned tid = 0; tid < kThreads; tid++) {
-    const auto &in_flight = threads_[tid].in_flight;
-    if (!in_flight.empty() && in_flight.front().grant_cycle == now_ - 3 && in_flight.front().overridden) {
-      apply_override(tid);
+    auto &in_flight = threads_[tid].in_flight;
+    if (in_flight.empty() || in_flight.front().grant_cycle != now_ - 3) continue;
+    InFlight &block = in_flight.front();
+    bool ind = ends_indirect(block.block);
+    uint64_t target = 0;
+    if (ind && predictor_hit(target)) {
+      block.ind_override = target != block.block.next_pc;
+      block.block.next_pc = target;
     }
+    if (block.overridden || block.ind_override) apply_override(tid);
+    if (block.ind_override) {
+      ind_override_due_ = true;
+      ind_override_tid_ = tid;
+    }
+    alloc_export_ = AllocExport{true, tid, lowest_free(), ind, block.ind_override, block.block.next_pc};
+  }
+
+  // Retire export in u1, outcome export in u3
+  if (!retire_exports_.empty() && retire_exports_.front().due == now_) {
+    retire_export_ = retire_exports_.front();
+    retire_exports_.pop_front();
+  }
+  if (!outcome_exports_.empty() && outcome_exports_.front().due == now_) {
+    outcome_export_ = outcome_exports_.front();
+    outcome_exports_.pop_front();
   }
 }
 
@@ -312,10 +369,7 @@ int Model::alloc(unsigned tid, unsigned handle) {
   }
 
   // Lowest free entry
-  unsigned lowest = kFtqEntries;
-  for (unsigned index = 0; index < kFtqEntries && lowest == kFtqEntries; index++) {
-    if (!entries_[index].held && entries_[index].free_from <= now_) lowest = index;
-  }
+  unsigned lowest = lowest_free();
   if (handle != lowest) {
     return mismatch(what + " handle", lowest == kFtqEntries ? "none free" : dec(lowest), dec(handle));
   }
@@ -699,7 +753,71 @@ int Model::retire(unsigned tid, unsigned handle, unsigned count) {
   leave(thread, 1, now_ + 1);
   jobs_.push_back({entry.block, entry.outcome, now_ + 2});
   count_retire(thread.stats, entry.block, entry.outcome, count);
+
+  RetireExport retired{true, now_ + 1, tid, handle};
+  retire_exports_.push_back(retired);
+  OutcomeExport outcome = indirect_outcome(entry.block, entry.outcome);
+  outcome.due = now_ + 3;
+  outcome_exports_.push_back(outcome);
   return 0;
+}
+
+int Model::itp_ind_override(bool valid, unsigned tid) {
+  advance();
+  tid %= kThreads;
+  if (ind_override_seen_) return mismatch("indirect override", "one call per cycle", "second call");
+  ind_override_seen_ = true;
+  if (valid != ind_override_due_) {
+    return mismatch("indirect override", ind_override_due_ ? thread_name("override", ind_override_tid_) : "none",
+                    valid ? thread_name("override", tid) : "none");
+  }
+  return check(!valid || tid == ind_override_tid_, "indirect override",
+               thread_name("override", ind_override_tid_), thread_name("override", tid));
+}
+
+int Model::itp_alloc(unsigned tid, unsigned handle, bool ind, bool ovr, uint64_t target) {
+  advance();
+  tid %= kThreads;
+  target &= kVaddrMask;
+  std::string what = thread_name("itp alloc", tid);
+  if (alloc_export_seen_) return mismatch(what, "one allocation export per cycle", "second");
+  alloc_export_seen_ = true;
+  const AllocExport &expected = alloc_export_;
+  if (!expected.valid) return mismatch(what, "no allocation", "handle " + dec(handle));
+
+  int result = check(tid == expected.tid, what, thread_name("itp alloc", expected.tid), what);
+  if (!result) result = check(handle == expected.handle, what + " handle", dec(expected.handle), dec(handle));
+  if (!result) result = check(ind == expected.ind, what + " ind", dec(expected.ind), dec(ind));
+  if (!result) result = check(ovr == expected.ovr, what + " ovr", dec(expected.ovr), dec(ovr));
+  if (!result) result = check(target == expected.target, what + " target", hex(expected.target), hex(target));
+  return result;
+}
+
+int Model::itp_retire(unsigned tid, unsigned handle) {
+  advance();
+  tid %= kThreads;
+  std::string what = thread_name("itp retire", tid);
+  if (retire_export_seen_) return mismatch(what, "one retire export per cycle", "second");
+  retire_export_seen_ = true;
+  const RetireExport &expected = retire_export_;
+  if (!expected.valid) return mismatch(what, "no retire export", "handle " + dec(handle));
+  int result = check(tid == expected.tid, what, thread_name("itp retire", expected.tid), what);
+  if (!result) result = check(handle == expected.handle, what + " handle", dec(expected.handle), dec(handle));
+  return result;
+}
+
+int Model::itp_outcome(bool ind, bool misp, uint64_t target) {
+  advance();
+  target &= kVaddrMask;
+  if (outcome_export_seen_) return mismatch("itp outcome", "one outcome export per cycle", "second");
+  outcome_export_seen_ = true;
+  const OutcomeExport &expected = outcome_export_;
+  auto text = [](bool ind_bit, bool misp_bit, uint64_t pc) {
+    return "ind " + dec(ind_bit) + " misp " + dec(misp_bit) + " target " + hex(pc);
+  };
+  if (!expected.valid) return mismatch("itp outcome", "no outcome export", text(ind, misp, target));
+  return check(ind == expected.ind && misp == expected.misp && target == expected.target, "itp outcome",
+               text(expected.ind, expected.misp, expected.target), text(ind, misp, target));
 }
 
 int Model::end_cycle() {
@@ -720,6 +838,21 @@ int Model::end_cycle() {
   if (read_.valid && !read_seen_) result |= mismatch("tage read", "read", "none");
   if (override_due_ && !override_seen_) {
     result |= mismatch(thread_name("override", override_tid_), "override", "none");
+  }
+
+  // Exports to an attached predictor
+  if (itp_attached_) {
+    if (ind_override_due_ && !ind_override_seen_) {
+      result |= mismatch("indirect override", thread_name("override", ind_override_tid_), "none");
+    }
+    if (alloc_export_.valid && !alloc_export_seen_) {
+      result |= mismatch(thread_name("itp alloc", alloc_export_.tid), "handle " + dec(alloc_export_.handle), "none");
+    }
+    if (retire_export_.valid && !retire_export_seen_) {
+      result |= mismatch(thread_name("itp retire", retire_export_.tid), "handle " + dec(retire_export_.handle),
+                         "none");
+    }
+    if (outcome_export_.valid && !outcome_export_seen_) result |= mismatch("itp outcome", "outcome", "none");
   }
 
   // Buffered BTB and bimodal writes that could have gone. Any write waiting for a read makes the cycle blocked.

@@ -51,6 +51,34 @@ constexpr unsigned kCtrlAgeEn = 1u << 3;
 // Source of a tagged table write
 enum TageSource : unsigned { kSourceBuffer = 0, kSourceAging, kSourceInit };
 
+// The BPU's exports to the indirect-target predictor. Targets are 48-bit PCs.
+struct AllocExport {
+  bool valid = false;
+  unsigned tid = 0;
+  unsigned handle = 0;
+  bool ind = false;
+  bool ovr = false;
+  uint64_t target = 0;
+};
+
+struct RetireExport {
+  bool valid = false;
+  int64_t due = 0;
+  unsigned tid = 0;
+  unsigned handle = 0;
+};
+
+struct OutcomeExport {
+  bool valid = false;
+  int64_t due = 0;
+  bool ind = false;
+  bool misp = false;
+  uint64_t target = 0;
+};
+
+// The outcome export of a retired block
+OutcomeExport indirect_outcome(const Block &block, const Outcome &outcome);
+
 class Model {
  public:
   Model();
@@ -72,6 +100,14 @@ class Model {
   int flush(const FlushEvent &event);
   int retire(unsigned tid, unsigned handle, unsigned count);
   int end_cycle();
+
+  // Indirect-target predictor port of the BPU
+  int itp_ind_override(bool valid, unsigned tid);
+  int itp_alloc(unsigned tid, unsigned handle, bool ind, bool ovr, uint64_t target);
+  int itp_retire(unsigned tid, unsigned handle);
+  int itp_outcome(bool ind, bool misp, uint64_t target);
+  void itp_enable(bool on) { itp_attached_ = on; }
+  bool itp_attached() const { return itp_attached_; }
 
   uint64_t counter(unsigned index) const;
 
@@ -107,6 +143,7 @@ class Model {
     Checkpoint checkpoint;
     int64_t grant_cycle = 0;
     bool overridden = false;
+    bool ind_override = false;
   };
 
   struct Entry {
@@ -164,6 +201,8 @@ class Model {
   int check(bool agree, const std::string &what, const std::string &expected,
             const std::string &seen);
   bool live(unsigned tid, unsigned handle) const;
+  unsigned lowest_free() const;
+  bool predictor_hit(uint64_t &target) const;
   unsigned usage(unsigned tid) const;
   void discard(unsigned handle);
   void leave(Thread &thread, size_t count, int64_t until);
@@ -251,6 +290,20 @@ class Model {
   bool override_seen_ = false;
   std::array<unsigned, kTageTables> tage_written_{};  // 1 + source, 0 for none
   std::vector<std::pair<unsigned, unsigned>> aged_rows_;
+
+  // Predictor port. Detached, s3 sees no hit and only the BPU's exports are checked.
+  bool itp_attached_ = true;
+  std::deque<RetireExport> retire_exports_;
+  std::deque<OutcomeExport> outcome_exports_;
+  AllocExport alloc_export_;
+  RetireExport retire_export_;
+  OutcomeExport outcome_export_;
+  bool ind_override_due_ = false;
+  unsigned ind_override_tid_ = 0;
+  bool ind_override_seen_ = false;
+  bool alloc_export_seen_ = false;
+  bool retire_export_seen_ = false;
+  bool outcome_export_seen_ = false;
 };
 
 }  // namespace hc

@@ -139,15 +139,19 @@ int hcm_itp_lookup(int, const svBitVecVal *, const svBitVecVal *) { return not_m
 
 int hcm_itp_predict(int, long long) { return not_modelled("hcm_itp_predict"); }
 
-int hcm_itp_ind_override(int, int) { return not_modelled("hcm_itp_ind_override"); }
+int hcm_itp_ind_override(int valid, int tid) { return model.itp_ind_override(valid != 0, unsigned(tid)); }
 
-int hcm_itp_alloc(int, int, int, int, long long) { return not_modelled("hcm_itp_alloc"); }
+int hcm_itp_alloc(int tid, int handle, int ind, int ovr, long long target) {
+  return model.itp_alloc(unsigned(tid), unsigned(handle), ind != 0, ovr != 0, uint64_t(target));
+}
 
 int hcm_itp_record(int, int, const svBitVecVal *) { return not_modelled("hcm_itp_record"); }
 
-int hcm_itp_retire(int, int) { return not_modelled("hcm_itp_retire"); }
+int hcm_itp_retire(int tid, int handle) { return model.itp_retire(unsigned(tid), unsigned(handle)); }
 
-int hcm_itp_outcome(int, int, long long) { return not_modelled("hcm_itp_outcome"); }
+int hcm_itp_outcome(int ind, int misp, long long target) {
+  return model.itp_outcome(ind != 0, misp != 0, uint64_t(target));
+}
 
 int hcm_itp_packet(int, int) { return not_modelled("hcm_itp_packet"); }
 
@@ -155,7 +159,10 @@ int hcm_itp_write(int, int, const svBitVecVal *, const svBitVecVal *, int) {
   return not_modelled("hcm_itp_write");
 }
 
-int hcm_itp_enable(int) { return not_modelled("hcm_itp_enable"); }
+int hcm_itp_enable(int on) {
+  model.itp_enable(on != 0);
+  return 0;
+}
 
 long long hcm_itp_counter(int) {
   not_modelled("hcm_itp_counter");

@@ -108,10 +108,9 @@ uint64_t window_pc(uint64_t pc, unsigned offset) {
   return (pc & kVaddrMask & ~uint64_t(31)) | (uint64_t(offset & 15) << 1);
 }
 
-// Delta 2'b10 is never written. It is read here as -2 (sign extension of the
-// two-bit field), which is what a plain signed add gives.
 uint64_t rebuild_target(uint64_t pc, const Slot &slot) {
-  int64_t delta = slot.delta & 2 ? int64_t(slot.delta) - 4 : int64_t(slot.delta);
+  if (slot.delta == kDeltaFar) return next_window(pc);
+  int64_t delta = slot.delta == 3 ? -1 : int64_t(slot.delta);
   uint64_t region = (slice(pc, 47, kRegionLsb) + uint64_t(delta)) & kRegionMask;
   return (region << kRegionLsb) | (uint64_t(slot.target_bits & 0xFFFFF) << 1);
 }
@@ -539,18 +538,22 @@ Packet train(const Block &block, const Outcome &outcome, const RecentRows &recen
     }
   }
 
-  // BTB update
+  // BTB update. An indirect target out of reach is kept as a far slot, and
+  // from here on counts as storable with delta 10 and target bits zero.
   BtbWrite &write = packet.btb;
   int new_slot = -1;
   unsigned delta = 0;
   bool storable = record.valid && storable_delta(record.pc, block.start_pc, delta);
+  bool far = record.valid && record.taken && !storable &&
+             (record.type == kIndirect || record.type == kIndirectCall);
+  storable = storable || far;
   Slot fresh;
   fresh.valid = true;
   fresh.offset = record.offset;
   fresh.type = record.type;
   fresh.rvc = record.rvc;
-  fresh.delta = delta;
-  fresh.target_bits = uint32_t(record.pc >> 1) & 0xFFFFF;
+  fresh.delta = far ? kDeltaFar : delta;
+  fresh.target_bits = far ? 0 : uint32_t(record.pc >> 1) & 0xFFFFF;
 
   if (record.valid && record.kind == kNotBranch && slot_at_offset >= 0) {
     write.valid = true;
@@ -560,7 +563,8 @@ Packet train(const Block &block, const Outcome &outcome, const RecentRows &recen
   } else if (record.valid && record.kind == kMispredict && slot_at_offset >= 0) {
     Slot slot = get_slot(view[window_way], slot_at_offset);
     bool kind_differs = slot.type != record.type || slot.rvc != record.rvc;
-    bool target_differs = record.taken && record.pc != rebuild_target(block.start_pc, slot);
+    bool target_differs = record.taken && (!storable || slot.delta != fresh.delta ||
+                                           slot.target_bits != fresh.target_bits);
     if (!record.taken && kind_differs) {
       // A not-taken outcome says nothing about the target, so only type and flag change
       write.valid = true;

@@ -44,6 +44,7 @@ constexpr unsigned kSlotTypeLsb = 23;
 constexpr unsigned kSlotOffsetLsb = 26;
 constexpr unsigned kSlotValidBit = 30;
 constexpr unsigned kSlotRewriteWidth = 26;  // type, compressed flag, delta and target
+constexpr unsigned kDeltaFar = 2;           // indirect target out of reach, next window in s1
 constexpr unsigned kTagLsb = 62;
 constexpr unsigned kTagWidth = 12;
 constexpr unsigned kTidLsb = 74;
@@ -210,6 +211,13 @@ struct Block {
   std::array<WindowSlot, 2> window{};
   Snapshot snapshot;
 };
+
+// The final block is taken at an indirect jump or call
+inline bool ends_indirect(const Block &block) {
+  if (!block.taken || block.slots == 0) return false;
+  unsigned type = block.slot[block.slots - 1].type;
+  return type == kIndirect || type == kIndirectCall;
+}
 
 // Speculative return stack of one thread
 struct ReturnStack {

@@ -1011,6 +1011,7 @@ void test_aging_rules() {
 void test_model_flow() {
   Model model;
   model.echo = false;
+  model.itp_enable(false);
   int64_t now = 0;
   sweep(model, now);
   const int64_t start = now;
@@ -1136,6 +1137,7 @@ FetchEvent taken_fetch(unsigned handle, uint64_t start_pc, unsigned offset, unsi
 void test_model_returns() {
   Model model;
   model.echo = false;
+  model.itp_enable(false);
   int64_t now = 0;
   sweep(model, now);
   const int64_t start = now;
@@ -1289,6 +1291,7 @@ void test_model_returns() {
 void test_model_credit() {
   Model model;
   model.echo = false;
+  model.itp_enable(false);
   int64_t now = 0;
   sweep(model, now);
 
@@ -1332,6 +1335,7 @@ void test_model_credit() {
 void test_model_free_timing() {
   Model model;
   model.echo = false;
+  model.itp_enable(false);
   int64_t now = 0;
   sweep(model, now);
   const int64_t start = now;
@@ -1364,6 +1368,7 @@ void test_model_free_timing() {
 void test_model_sweep_errors() {
   Model model;
   model.echo = false;
+  model.itp_enable(false);
   start_cycle(model, 0);
   EXPECT(model.btb_write(15, 1, 0, kEntryMask, true) != 0 &&
          contains(model.last_mismatch, "btb sweep row expected=0 seen=1"));
@@ -1448,6 +1453,7 @@ FlushEvent restart_at(unsigned tid, uint64_t pc) {
 void test_model_override() {
   Model model;
   model.echo = false;
+  model.itp_enable(false);
   int64_t now = 0;
   sweep(model, now);
   const int64_t start = now;
@@ -1557,6 +1563,7 @@ void test_model_override() {
 void test_model_override_repair() {
   Model model;
   model.echo = false;
+  model.itp_enable(false);
   int64_t now = 0;
   sweep(model, now);
   const int64_t start = now;
@@ -1630,6 +1637,7 @@ int age_step(Model &model, std::array<unsigned, kTageTables> &pointer, unsigned 
 void test_model_aging() {
   Model model;
   model.echo = false;
+  model.itp_enable(false);
   int64_t now = 0;
   sweep(model, now);
   int64_t cycle = now;
@@ -1728,6 +1736,7 @@ void test_model_aging() {
 void test_model_port_priority() {
   Model model;
   model.echo = false;
+  model.itp_enable(false);
   int64_t now = 0;
   sweep(model, now);
   int64_t cycle = now;
@@ -1879,6 +1888,7 @@ void test_model_port_priority() {
 void test_model_write_wait() {
   Model model;
   model.echo = false;
+  model.itp_enable(false);
   int64_t now = 0;
   sweep(model, now);
   int64_t cycle = now;
