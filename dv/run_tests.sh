@@ -374,7 +374,7 @@ fi
 # The immediate-update reference run for the MPKI targets
 vltstd=$(verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
 runner=$build/hc_model_run
-if ! g++ -std=c++17 -O2 -Idv/model -I"$vltstd" -o "$runner" dv/model/hc_rules.cc \
+if ! g++ -std=c++17 -O2 -Idv/model -I"$vltstd" -o "$runner" dv/model/hc_rules.cc dv/model/hc_itp_rules.cc dv/model/hc_itp_model.cc \
     dv/model/hc_model.cc dv/model/hc_trace.cc dv/model/hc_model_run.cc >"$build/runner.log" 2>&1; then
   echo "reference runner build failed, see $build/runner.log"
   runner=

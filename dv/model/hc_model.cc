@@ -114,8 +114,9 @@ unsigned Model::lowest_free() const {
 
 // The predictor's registered hit and target of this cycle, 48-bit
 bool Model::predictor_hit(uint64_t &target) const {
-  target = 0;
-  return false;
+  ItpPrediction port = itp_attached_ ? itp_.port() : ItpPrediction();
+  target = itp_pc(port.target);
+  return port.hit;
 }
 
 void Model::protocol_error(unsigned bit) {
@@ -173,6 +174,12 @@ int Model::cycle(int64_t number) {
   alloc_export_seen_ = false;
   retire_export_seen_ = false;
   outcome_export_seen_ = false;
+  itp_lfsr_start_ = itp_.lfsr();
+  itp_lookup_seen_ = false;
+  itp_predict_seen_ = false;
+  itp_record_seen_ = false;
+  itp_packet_seen_ = false;
+  itp_written_.fill(0);
   return result;
 }
 
@@ -230,6 +237,26 @@ void Model::advance() {
     outcome_export_ = outcome_exports_.front();
     outcome_exports_.pop_front();
   }
+  if (!itp_attached_) return;
+
+  // The predictor's cycle, with the s1 lookup of the block granted last cycle
+  ItpInputs inputs;
+  inputs.lookup = itp_request_valid_ && itp_request_cycle_ == now_;
+  inputs.request = itp_request_;
+  inputs.alloc = alloc_export_.valid;
+  inputs.alloc_tid = alloc_export_.tid;
+  inputs.alloc_handle = alloc_export_.handle;
+  inputs.alloc_ind = alloc_export_.ind;
+  inputs.alloc_ovr = alloc_export_.ovr;
+  inputs.alloc_target = itp_target(alloc_export_.target);
+  inputs.retire = retire_export_.valid;
+  inputs.retire_tid = retire_export_.tid;
+  inputs.retire_handle = retire_export_.handle;
+  inputs.outcome = outcome_export_.valid;
+  inputs.outcome_value = ItpOutcome{outcome_export_.ind, outcome_export_.misp, itp_target(outcome_export_.target)};
+  inputs.age_enable = itp_age_enable_;
+  inputs.age_period = itp_age_period_;
+  itp_.step(now_, inputs);
 }
 
 void Model::apply_override(unsigned tid) {
@@ -343,6 +370,9 @@ int Model::grant(unsigned tid, uint64_t pc) {
   for (unsigned table = 0; table < kTageTables; table++) {
     next_read_.rows[table] = block.block.snapshot.tage.row(table);
   }
+  itp_request_valid_ = true;
+  itp_request_cycle_ = now_ + 1;
+  itp_request_ = itp_hash(pc, tid, thread.history.folds, thread.history.path, itp_enable_);
   block.checkpoint = push_block(thread.history, block.block);
   stack_before_grant_ = thread.stack;
   thread.stack_before_grant = thread.stack;
@@ -966,8 +996,165 @@ int Model::end_cycle() {
     }
   }
 
+  // Predictor events that did not come
+  if (itp_attached_) {
+    const ItpCycle &expected = itp_.cycle();
+    if (expected.lookup_valid && !itp_lookup_seen_) result |= mismatch("itp lookup", "valid", "none");
+    if (expected.port.hit && !itp_predict_seen_) {
+      result |= mismatch("itp predict", "hit " + hex(itp_pc(expected.port.target)), "none");
+    }
+    if (expected.record && !itp_record_seen_) {
+      result |= mismatch("itp record", "handle " + dec(expected.record_handle), "none");
+    }
+    if ((expected.enqueue || expected.drop) && !itp_packet_seen_) {
+      result |= mismatch("itp packet", expected.enqueue ? "enqueue" : "drop", "none");
+    }
+    const bool init_row = sweep_btb_seen_ && sweep_btb_rows_ - 1 < kItpRows;
+    for (unsigned table = 0; table < kItpTables; table++) {
+      std::string what = "itp write T" + dec(table + 1);
+      const ItpTableWrite &write = expected.writes[table];
+      if (write.valid && itp_written_[table] != 1 + write.source) {
+        result |= mismatch(what, "row " + dec(write.row) + " source " + dec(write.source), "none");
+      }
+      if (init_row && itp_written_[table] != 1 + kItpSourceInit) {
+        result |= mismatch(what + " sweep", "row " + dec(sweep_btb_rows_ - 1), "none");
+      }
+    }
+  }
+
   age_enable_ = next_age_enable_;
   age_period_ = next_age_period_;
+  itp_age_enable_ = next_itp_age_enable_;
+  itp_age_period_ = next_itp_age_period_;
+  return result;
+}
+
+// Predictor events
+
+int Model::itp_ctrl_write(unsigned ctrl) {
+  itp_enable_ = (ctrl & 1) != 0;
+  next_itp_age_enable_ = (ctrl & 2) != 0;
+  return 0;
+}
+
+int Model::itp_age_period(unsigned period) {
+  next_itp_age_period_ = period & 31;
+  return 0;
+}
+
+int Model::itp_lookup(bool valid, const std::array<unsigned, kItpTables> &rows,
+                      const std::array<unsigned, kItpTables> &tags) {
+  advance();
+  if (!itp_attached_) return mismatch("itp lookup", "no predictor attached", "lookup");
+  if (itp_lookup_seen_) return mismatch("itp lookup", "one per cycle", "second lookup");
+  itp_lookup_seen_ = true;
+  const ItpCycle &expected = itp_.cycle();
+  if (valid != expected.lookup_valid) {
+    return mismatch("itp lookup", expected.lookup_valid ? "valid" : "not valid", valid ? "valid" : "not valid");
+  }
+  for (unsigned table = 0; valid && table < kItpTables; table++) {
+    std::string what = "itp lookup T" + dec(table + 1);
+    if (rows[table] != expected.rows[table]) return mismatch(what + " row", dec(expected.rows[table]), dec(rows[table]));
+    if (tags[table] != expected.tags[table]) {
+      return mismatch(what + " tag", hex(uint64_t(expected.tags[table])), hex(uint64_t(tags[table])));
+    }
+  }
+  return 0;
+}
+
+int Model::itp_predict(bool hit, uint64_t target) {
+  advance();
+  target &= kVaddrMask;
+  if (itp_predict_seen_) return mismatch("itp predict", "one per cycle", "second call");
+  itp_predict_seen_ = true;
+  ItpPrediction expected = itp_attached_ ? itp_.cycle().port : ItpPrediction();
+  auto text = [](bool hit_bit, uint64_t pc) { return hit_bit ? "hit " + hex(pc) : "no hit " + hex(pc); };
+  return check(hit == expected.hit && target == itp_pc(expected.target), "itp predict",
+               text(expected.hit, itp_pc(expected.target)), text(hit, target));
+}
+
+int Model::itp_record(unsigned handle, bool valid, const std::array<uint32_t, kItpRecordWords> &data) {
+  advance();
+  if (!itp_attached_) return mismatch("itp record", "no predictor attached", "record");
+  if (itp_record_seen_) return mismatch("itp record", "one per cycle", "second record");
+  itp_record_seen_ = true;
+  const ItpCycle &expected = itp_.cycle();
+  if (!expected.record) return mismatch("itp record", "none", "handle " + dec(handle));
+  int result = check(handle == expected.record_handle, "itp record handle", dec(expected.record_handle), dec(handle));
+  if (!result) result = check(valid == expected.record_valid, "itp record valid", dec(expected.record_valid), dec(valid));
+  if (result || !valid) return result;
+
+  // Field by field, so that a mismatch names its field
+  const ItpRecord seen = itp_record_from_bits(data);
+  const ItpRecord &want = expected.record_data;
+  auto field = [&](const char *name, uint64_t good, uint64_t got) {
+    if (!result && good != got) result = mismatch(std::string("itp record ") + name, hex(good), hex(got));
+  };
+  field("EN", want.enabled, seen.enabled);
+  field("HIT", want.hits, seen.hits);
+  field("PROV", want.provider, seen.provider);
+  field("ALT", want.alternate, seen.alternate);
+  for (unsigned table = 0; table < kItpTables; table++) {
+    std::string suffix = " T" + dec(table + 1);
+    field(("IDX" + suffix).c_str(), want.index[table], seen.index[table]);
+    field(("TAG" + suffix).c_str(), want.tag[table], seen.tag[table]);
+    field(("CONF" + suffix).c_str(), want.conf[table], seen.conf[table]);
+  }
+  field("U", want.u, seen.u);
+  field("PTGT", itp_pc(want.provider_target), itp_pc(seen.provider_target));
+  field("ATGT", itp_pc(want.alternate_target), itp_pc(seen.alternate_target));
+  field("USED", itp_pc(want.used), itp_pc(seen.used));
+  field("IND", want.ind, seen.ind);
+  return result;
+}
+
+int Model::itp_packet(bool enqueued, bool dropped) {
+  advance();
+  if (!itp_attached_) return mismatch("itp packet", "no predictor attached", "packet");
+  if (itp_packet_seen_) return mismatch("itp packet", "one decision per cycle", "second decision");
+  itp_packet_seen_ = true;
+  const ItpCycle &expected = itp_.cycle();
+  auto text = [](bool enqueue, bool drop) {
+    return std::string(enqueue ? "enqueue" : drop ? "drop" : "none") + (enqueue && drop ? "+drop" : "");
+  };
+  return check(enqueued == expected.enqueue && dropped == expected.drop, "itp packet",
+               text(expected.enqueue, expected.drop), text(enqueued, dropped));
+}
+
+int Model::itp_write(unsigned table, unsigned row, uint64_t data, uint64_t mask, unsigned source) {
+  advance();
+  if (table < 1 || table > kItpTables) return mismatch("itp write", "table 1 to 5", dec(table));
+  unsigned index = table - 1;
+  std::string what = "itp write T" + dec(table);
+  std::string seen = "row " + dec(row) + " source " + dec(source);
+  if (!itp_attached_) return mismatch(what, "no predictor attached", seen);
+  if (itp_written_[index]) return mismatch(what, "one write per table per cycle", seen);
+  itp_written_[index] = 1 + source;
+
+  // Initialization sweep, row for row with the BPU's own sweep
+  if (source == kItpSourceInit) {
+    unsigned rows = itp_.init_rows(index);
+    if (rows >= kItpRows) return mismatch(what + " sweep", "no write after last row", dec(row));
+    int result = check(row == rows, what + " sweep row", dec(rows), dec(row));
+    if (!result) {
+      bool together = sweep_btb_seen_ && sweep_btb_rows_ - 1 == row;
+      result = check(together, what + " sweep row", "with the BPU sweep row",
+                     sweep_btb_seen_ ? "BPU row " + dec(sweep_btb_rows_ - 1) : "no BPU sweep row");
+    }
+    if (!result) result = check(mask == kItpEntryMask, what + " sweep mask", hex(kItpEntryMask), hex(mask));
+    if (!result) result = check(data == 0, what + " sweep data", "0x0", hex(data));
+    if (result) return result;
+    itp_.init_write(index);
+    return 0;
+  }
+
+  const ItpTableWrite &expected = itp_.cycle().writes[index];
+  if (!expected.valid) return mismatch(what, "none", seen);
+  int result = check(source == expected.source, what + " source", dec(expected.source), dec(source));
+  if (!result) result = check(row == expected.row, what + " row", dec(expected.row), dec(row));
+  if (!result) result = check(mask == expected.mask, what + " mask", hex(expected.mask), hex(mask));
+  if (!result) result = check(((data ^ expected.data) & mask) == 0, what + " data", hex(expected.data),
+                              hex(data & mask));
   return result;
 }
 

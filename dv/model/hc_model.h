@@ -9,6 +9,7 @@
 #include <utility>
 #include <vector>
 
+#include "hc_itp_model.h"
 #include "hc_rules.h"
 
 namespace hc {
@@ -100,6 +101,19 @@ class Model {
   int flush(const FlushEvent &event);
   int retire(unsigned tid, unsigned handle, unsigned count);
   int end_cycle();
+
+  // Indirect-target predictor: its control writes and its own events
+  int itp_ctrl_write(unsigned ctrl);
+  int itp_age_period(unsigned period);
+  int itp_lookup(bool valid, const std::array<unsigned, kItpTables> &rows,
+                 const std::array<unsigned, kItpTables> &tags);
+  int itp_predict(bool hit, uint64_t target);
+  int itp_record(unsigned handle, bool valid, const std::array<uint32_t, kItpRecordWords> &data);
+  int itp_packet(bool enqueued, bool dropped);
+  int itp_write(unsigned table, unsigned row, uint64_t data, uint64_t mask, unsigned source);
+  const ItpModel &itp() const { return itp_; }
+  ItpModel &itp() { return itp_; }
+  uint16_t itp_lfsr() const { return itp_lfsr_start_; }
 
   // Indirect-target predictor port of the BPU
   int itp_ind_override(bool valid, unsigned tid);
@@ -293,6 +307,21 @@ class Model {
 
   // Predictor port. Detached, s3 sees no hit and only the BPU's exports are checked.
   bool itp_attached_ = true;
+  ItpModel itp_;
+  bool itp_enable_ = true;
+  bool itp_age_enable_ = true;
+  bool next_itp_age_enable_ = true;
+  unsigned itp_age_period_ = kItpAgePeriodReset;
+  unsigned next_itp_age_period_ = kItpAgePeriodReset;
+  bool itp_request_valid_ = false;
+  int64_t itp_request_cycle_ = 0;
+  ItpLookup itp_request_;
+  uint16_t itp_lfsr_start_ = kItpLfsrSeed;
+  bool itp_lookup_seen_ = false;
+  bool itp_predict_seen_ = false;
+  bool itp_record_seen_ = false;
+  bool itp_packet_seen_ = false;
+  std::array<unsigned, kItpTables> itp_written_{};  // 1 + source, 0 for none
   std::deque<RetireExport> retire_exports_;
   std::deque<OutcomeExport> outcome_exports_;
   AllocExport alloc_export_;

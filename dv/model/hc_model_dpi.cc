@@ -1,13 +1,21 @@
 // DPI-C wrappers around the reference model
 #include "hc_model_dpi.h"
 
-#include <cstdio>
-
 #include "hc_model.h"
 
 namespace {
 
 hc::Model model;
+
+// Field j of a vector of equal fields
+unsigned field_of(const svBitVecVal *words, unsigned index, unsigned width) {
+  unsigned value = 0;
+  for (unsigned bit = 0; bit < width; bit++) {
+    unsigned position = index * width + bit;
+    value |= ((words[position / 32] >> (position % 32)) & 1u) << bit;
+  }
+  return value;
+}
 
 hc::u128 to_u128(const svBitVecVal *words, unsigned width) {
   hc::u128 value = 0;
@@ -120,24 +128,20 @@ int hcm_clear_errors(int w1c) {
   return 0;
 }
 
-// Indirect-target predictor calls not yet modelled report a mismatch, so no
-// check passes before the model can make it.
-namespace {
+int hcm_itp_ctrl_write(int ctrl) { return model.itp_ctrl_write(unsigned(ctrl)); }
 
-int not_modelled(const char *call) {
-  std::printf("MISMATCH %s: not modelled yet\n", call);
-  return 1;
+int hcm_itp_age_period(int period) { return model.itp_age_period(unsigned(period)); }
+
+int hcm_itp_lookup(int valid, const svBitVecVal *rows, const svBitVecVal *tags) {
+  std::array<unsigned, hc::kItpTables> row{}, tag{};
+  for (unsigned table = 0; table < hc::kItpTables; table++) {
+    row[table] = field_of(rows, table, hc::kItpIndexWidth);
+    tag[table] = field_of(tags, table, hc::kTageTagWidth);
+  }
+  return model.itp_lookup(valid != 0, row, tag);
 }
 
-}  // namespace
-
-int hcm_itp_ctrl_write(int) { return not_modelled("hcm_itp_ctrl_write"); }
-
-int hcm_itp_age_period(int) { return not_modelled("hcm_itp_age_period"); }
-
-int hcm_itp_lookup(int, const svBitVecVal *, const svBitVecVal *) { return not_modelled("hcm_itp_lookup"); }
-
-int hcm_itp_predict(int, long long) { return not_modelled("hcm_itp_predict"); }
+int hcm_itp_predict(int hit, long long target) { return model.itp_predict(hit != 0, uint64_t(target)); }
 
 int hcm_itp_ind_override(int valid, int tid) { return model.itp_ind_override(valid != 0, unsigned(tid)); }
 
@@ -145,7 +149,12 @@ int hcm_itp_alloc(int tid, int handle, int ind, int ovr, long long target) {
   return model.itp_alloc(unsigned(tid), unsigned(handle), ind != 0, ovr != 0, uint64_t(target));
 }
 
-int hcm_itp_record(int, int, const svBitVecVal *) { return not_modelled("hcm_itp_record"); }
+int hcm_itp_record(int handle, int valid, const svBitVecVal *data) {
+  std::array<uint32_t, hc::kItpRecordWords> words{};
+  for (unsigned word = 0; word < hc::kItpRecordWords; word++) words[word] = data[word];
+  words[hc::kItpRecordWords - 1] &= (1u << (hc::kItpRecordWidth % 32)) - 1;
+  return model.itp_record(unsigned(handle), valid != 0, words);
+}
 
 int hcm_itp_retire(int tid, int handle) { return model.itp_retire(unsigned(tid), unsigned(handle)); }
 
@@ -153,10 +162,11 @@ int hcm_itp_outcome(int ind, int misp, long long target) {
   return model.itp_outcome(ind != 0, misp != 0, uint64_t(target));
 }
 
-int hcm_itp_packet(int, int) { return not_modelled("hcm_itp_packet"); }
+int hcm_itp_packet(int enqueued, int dropped) { return model.itp_packet(enqueued != 0, dropped != 0); }
 
-int hcm_itp_write(int, int, const svBitVecVal *, const svBitVecVal *, int) {
-  return not_modelled("hcm_itp_write");
+int hcm_itp_write(int table, int row, const svBitVecVal *data, const svBitVecVal *mask, int source) {
+  return model.itp_write(unsigned(table), unsigned(row), uint64_t(to_u128(data, 64)), uint64_t(to_u128(mask, 64)),
+                         unsigned(source));
 }
 
 int hcm_itp_enable(int on) {
@@ -164,17 +174,11 @@ int hcm_itp_enable(int on) {
   return 0;
 }
 
-long long hcm_itp_counter(int) {
-  not_modelled("hcm_itp_counter");
-  return -1;
+long long hcm_itp_counter(int index) {
+  if (index < 0 || index >= int(hc::kItpCounters)) return -1;
+  return (long long)model.itp().counter(unsigned(index));
 }
 
-int hcm_itp_lfsr(void) {
-  not_modelled("hcm_itp_lfsr");
-  return -1;
-}
+int hcm_itp_lfsr(void) { return int(model.itp_lfsr()); }
 
-long long hcm_itp_provider_count(int) {
-  not_modelled("hcm_itp_provider_count");
-  return -1;
-}
+long long hcm_itp_provider_count(int table) { return (long long)model.itp().provider_count(unsigned(table)); }

@@ -16,7 +16,7 @@ if [ ! -f "$vltstd/svdpi.h" ]; then
 fi
 
 flags="-std=c++17 -O2 -Wall -Wextra -I$src -I$vltstd"
-model="$src/hc_rules.cc $src/hc_model.cc $src/hc_trace.cc"
+model="$src/hc_rules.cc $src/hc_itp_rules.cc $src/hc_itp_model.cc $src/hc_model.cc $src/hc_trace.cc"
 if ! g++ $flags -o "$build/selftest" $model "$src/hc_model_dpi.cc" "$src/selftest.cc" ||
    ! g++ $flags -o "$build/hc_model_run" "$src/hc_rules.cc" "$src/hc_trace.cc" "$src/hc_model_run.cc"; then
   echo "build failed"

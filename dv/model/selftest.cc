@@ -1405,6 +1405,7 @@ void test_dpi() {
   svBitVecVal init[2] = {0x55555555, 0x55555555};
   svBitVecVal tage_init[2] = {0x06C0001B, 0};
   svBitVecVal tage_full[2] = {~0u, 0xFFF};
+  svBitVecVal itp_full[2] = {~0u, ~0u};
   int result = 0;
   for (int row = 0; row < int(kSweepRows); row++) {
     result |= hcm_cycle(now++);
@@ -1412,6 +1413,9 @@ void test_dpi() {
     if (row < int(kBimRows)) result |= hcm_bim_write(row, init, full, 1);
     for (int table = 1; table <= int(kTageTables); table++) {
       result |= hcm_tage_write(table, row, tage_init, tage_full, kSourceInit);
+    }
+    for (int table = 1; row < int(kItpRows) && table <= int(kItpTables); table++) {
+      result |= hcm_itp_write(table, row, zero, itp_full, kItpSourceInit);
     }
     result |= hcm_end_cycle();
   }
@@ -1432,6 +1436,15 @@ void test_dpi() {
     if ((0x280u >> (bit % 10)) & 1) rows[bit / 32] |= 1u << (bit % 32);
   }
   EXPECT(hcm_cycle(now++) == 0 && hcm_age_period(5) == 0 && hcm_tage_read(1, rows) == 0);
+
+  // The predictor reads row 0 of every table: pc[13:5] 0x100 cancels thread 2 in bit 8.
+  // Every tag is pc[16:5] = 0x100.
+  svBitVecVal itp_rows[2] = {0, 0};
+  svBitVecVal itp_tags[2] = {0, 0};
+  for (unsigned bit = 0; bit < 60; bit++) {
+    if ((0x100u >> (bit % 12)) & 1) itp_tags[bit / 32] |= 1u << (bit % 32);
+  }
+  EXPECT(hcm_itp_lookup(1, itp_rows, itp_tags) == 0 && hcm_itp_predict(0, 0) == 0);
   EXPECT(hcm_usealt(2) == kUseAltReset && hcm_end_cycle() == 0);
 }
 
