@@ -179,6 +179,16 @@ void ItpRecent::clear() {
   for (auto &records : records_) records.clear();
 }
 
+ItpOutcome itp_outcome(const Block &block, const Outcome &outcome) {
+  const FlushRecord &record = outcome.record;
+  ItpOutcome result;
+  result.misp = record.valid && record.kind == kMispredict &&
+                (record.type == kIndirect || record.type == kIndirectCall);
+  result.target = result.misp ? itp_target(record.pc) : 0;
+  result.ind = result.misp || (!record.valid && ends_indirect(block));
+  return result;
+}
+
 ItpPacket itp_train(const ItpRecord &record, unsigned tid, const ItpOutcome &outcome,
                     const ItpRecent &recent, uint16_t &lfsr, ItpTraining &training) {
   ItpPacket packet;

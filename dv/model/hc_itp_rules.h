@@ -145,6 +145,9 @@ struct ItpTraining {
   unsigned chosen = 0;
 };
 
+// The outcome of a retired block as the BPU exports it
+ItpOutcome itp_outcome(const Block &block, const Outcome &outcome);
+
 // t3 of one training of thread tid with a valid record. The LFSR steps once per attempt.
 ItpPacket itp_train(const ItpRecord &record, unsigned tid, const ItpOutcome &outcome,
                     const ItpRecent &recent, uint16_t &lfsr, ItpTraining &training);

@@ -32,13 +32,12 @@ std::string thread_name(const char *what, unsigned tid) {
 }  // namespace
 
 OutcomeExport indirect_outcome(const Block &block, const Outcome &outcome) {
-  const FlushRecord &record = outcome.record;
+  ItpOutcome exported = itp_outcome(block, outcome);
   OutcomeExport result;
   result.valid = true;
-  result.misp = record.valid && record.kind == kMispredict &&
-                (record.type == kIndirect || record.type == kIndirectCall);
-  result.target = result.misp ? record.pc & kVaddrMask : 0;
-  result.ind = result.misp || (!record.valid && ends_indirect(block));
+  result.ind = exported.ind;
+  result.misp = exported.misp;
+  result.target = itp_pc(exported.target);
   return result;
 }
 

@@ -53,6 +53,10 @@ double BaselineResult::cond_mpki() const {
   return instructions ? 1000.0 * double(stats.mispredicted) / double(instructions) : 0.0;
 }
 
+double BaselineResult::indirect_mpki() const {
+  return instructions ? 1000.0 * double(indirect_mispredicted) / double(instructions) : 0.0;
+}
+
 bool read_trace(const std::string &path, Trace &trace, std::string &error) {
   std::ifstream file(path);
   if (!file) {
@@ -144,11 +148,12 @@ bool read_image(const std::string &path, Image &image, std::string &error) {
 }
 
 // Each correct-path block is predicted with the current tables, tagged
-// tables included, and then trained at once with its real outcome, as if it
-// retired straight away. History and return stack are repaired from the
-// block's flush record. An aging sweep clears its column in one step.
+// tables and the indirect-target predictor included, and then trained at once
+// with its real outcome, as if it retired straight away. History and return
+// stack are repaired from the block's flush record. An aging sweep clears its
+// column, or the predictor's u bits, in one step.
 bool run_baseline(const Trace &trace, const Image &image, BaselineResult &result,
-                  std::string &error) {
+                  std::string &error, bool predictor) {
   Tables tables;
   ReturnStack stack;
   History history;
@@ -157,6 +162,10 @@ bool run_baseline(const Trace &trace, const Image &image, BaselineResult &result
   unsigned usealt = kUseAltReset;
   uint64_t age_count = 0;
   unsigned age_column = 7;
+  std::array<std::array<uint64_t, kItpRows>, kItpTables> itp_tables{};
+  ItpRecent itp_no_records;
+  uint16_t itp_lfsr = kItpLfsrSeed;
+  uint64_t itp_age_count = 0;
 
   result = BaselineResult();
   result.instructions = trace.end_count;
@@ -172,6 +181,22 @@ bool run_baseline(const Trace &trace, const Image &image, BaselineResult &result
 
   while (cursor < total) {
     Block block = predict_final(tables, 0, pc, true, &stack, history, true, usealt);
+
+    // The predictor's target replaces that of a block ending at an indirect slot
+    ItpRecord itp_record;
+    if (predictor) {
+      ItpLookup lookup = itp_hash(pc, 0, history.folds, history.path, true);
+      std::array<uint64_t, kItpTables> entries{};
+      for (unsigned table = 0; table < kItpTables; table++) entries[table] = itp_tables[table][lookup.index[table]];
+      ItpPrediction prediction;
+      itp_record = itp_select(lookup, true, entries, prediction);
+      if (ends_indirect(block) && prediction.hit) {
+        block.next_pc = itp_pc(prediction.target);
+        result.indirect_used++;
+      }
+      itp_record.used = itp_target(block.next_pc);
+      itp_record.ind = ends_indirect(block);
+    }
     Checkpoint checkpoint = push_block(history, block);
     stack_block(stack, block, checkpoint);
     Outcome outcome;
@@ -256,6 +281,25 @@ bool run_baseline(const Trace &trace, const Image &image, BaselineResult &result
     }
     apply(tables, train(block, outcome, no_records, lfsr, usealt));
     count_retire(result.stats, block, outcome, unsigned(count));
+
+    ItpOutcome indirect = itp_outcome(block, outcome);
+    result.indirect += indirect.ind;
+    result.indirect_mispredicted += indirect.misp;
+    if (predictor) {
+      ItpTraining training;
+      ItpPacket packet = itp_train(itp_record, 0, indirect, itp_no_records, itp_lfsr, training);
+      for (unsigned table = 0; table < kItpTables; table++) {
+        const ItpWrite &write = packet.write[table];
+        if (write.valid) itp_tables[table][write.row] = write.entry;
+      }
+      if (indirect.ind && ++itp_age_count >= (uint64_t(1) << kItpAgePeriodReset)) {
+        itp_age_count = 0;
+        for (auto &table : itp_tables) {
+          for (uint64_t &entry : table) entry &= ~kItpUMask;
+        }
+        result.itp_aging_sweeps++;
+      }
+    }
 
     age_count += retired_cond(block, outcome);
     if (age_count >= (uint64_t(1) << kAgePeriodReset)) {

@@ -6,6 +6,7 @@
 #include <string>
 #include <vector>
 
+#include "hc_itp_rules.h"
 #include "hc_rules.h"
 
 namespace hc {
@@ -43,13 +44,21 @@ struct BaselineResult {
   uint64_t aging_sweeps = 0;
   ThreadStats stats;
 
+  // Indirect branches as the predictor's counters see them (IND and MISP)
+  uint64_t indirect = 0;
+  uint64_t indirect_mispredicted = 0;
+  uint64_t indirect_used = 0;
+  uint64_t itp_aging_sweeps = 0;
+
   double cond_mpki() const;
+  double indirect_mpki() const;
 };
 
 bool read_trace(const std::string &path, Trace &trace, std::string &error);
 bool read_image(const std::string &path, Image &image, std::string &error);
+// With predictor false the indirect-target predictor is left out and blocks keep the BTB target
 bool run_baseline(const Trace &trace, const Image &image, BaselineResult &result,
-                  std::string &error);
+                  std::string &error, bool predictor = true);
 
 }  // namespace hc
 

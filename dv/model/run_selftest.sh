@@ -18,7 +18,7 @@ fi
 flags="-std=c++17 -O2 -Wall -Wextra -I$src -I$vltstd"
 model="$src/hc_rules.cc $src/hc_itp_rules.cc $src/hc_itp_model.cc $src/hc_model.cc $src/hc_trace.cc"
 if ! g++ $flags -o "$build/selftest" $model "$src/hc_model_dpi.cc" "$src/selftest.cc" ||
-   ! g++ $flags -o "$build/hc_model_run" "$src/hc_rules.cc" "$src/hc_trace.cc" "$src/hc_model_run.cc"; then
+   ! g++ $flags -o "$build/hc_model_run" "$src/hc_rules.cc" "$src/hc_itp_rules.cc" "$src/hc_trace.cc" "$src/hc_model_run.cc"; then
   echo "build failed"
   echo "0 passed, 1 failed"
   exit 1
