@@ -125,16 +125,18 @@ struct ItpPacket {
 // Recent-write records of the last four packet writes per table, newest first
 class ItpRecent {
  public:
-  void push(const ItpPacket &packet);
-  const uint64_t *find(unsigned table, unsigned row) const;
-  void clear_u(unsigned table, unsigned row);
-  void clear();
-
- private:
   struct Record {
     unsigned row;
     uint64_t entry;
   };
+
+  void push(const ItpPacket &packet);
+  const uint64_t *find(unsigned table, unsigned row) const;
+  void clear_u(unsigned table, unsigned row);
+  void clear();
+  const std::deque<Record> &records(unsigned table) const { return records_[table % kItpTables]; }
+
+ private:
   std::array<std::deque<Record>, kItpTables> records_;
 };
 

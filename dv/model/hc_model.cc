@@ -1030,6 +1030,32 @@ int Model::end_cycle() {
 
 // Predictor events
 
+const ItpCycle &Model::itp_expected() {
+  advance();
+  return itp_.cycle();
+}
+
+const AllocExport &Model::alloc_expected() {
+  advance();
+  return alloc_export_;
+}
+
+const RetireExport &Model::retire_expected() {
+  advance();
+  return retire_export_;
+}
+
+const OutcomeExport &Model::outcome_expected() {
+  advance();
+  return outcome_export_;
+}
+
+bool Model::ind_override_expected(unsigned &tid) {
+  advance();
+  tid = ind_override_tid_;
+  return ind_override_due_;
+}
+
 int Model::itp_ctrl_write(unsigned ctrl) {
   itp_enable_ = (ctrl & 1) != 0;
   next_itp_age_enable_ = (ctrl & 2) != 0;

@@ -115,6 +115,14 @@ class Model {
   ItpModel &itp() { return itp_; }
   uint16_t itp_lfsr() const { return itp_lfsr_start_; }
 
+  // What this cycle must show at the predictor and its port group, for flows
+  // that are not about those events
+  const ItpCycle &itp_expected();
+  const AllocExport &alloc_expected();
+  const RetireExport &retire_expected();
+  const OutcomeExport &outcome_expected();
+  bool ind_override_expected(unsigned &tid);
+
   // Indirect-target predictor port of the BPU
   int itp_ind_override(bool valid, unsigned tid);
   int itp_alloc(unsigned tid, unsigned handle, bool ind, bool ovr, uint64_t target);

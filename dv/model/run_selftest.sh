@@ -41,13 +41,17 @@ fi
 # The runner on the traces the self-test wrote: 2 mispredictions in 10 instructions for
 # the loop, and 3 conditional and 3 return mispredictions in 91 instructions for the calls.
 # The tags of both programs keep bit 11 from the PC, so no tagged entry hits before training.
-runner=$("$build/hc_model_run" "$build/tiny_loop" "$build/tiny_calls" 2>&1)
+# The far indirect call mispredicts 3 of 6 times with the indirect-target predictor and
+# every time without it.
+runner=$("$build/hc_model_run" "$build/tiny_loop" "$build/tiny_calls" "$build/tiny_indirect" 2>&1)
 if echo "$runner" | awk '
     $1 == "tiny_loop" && $2 == 10 && $3 == 4 && $5 == 2 && $6 == "200.000" && $7 == 0 && $8 == 0 { loop = 1 }
     $1 == "tiny_calls" && $2 == 91 && $3 == 21 && $5 == 3 && $7 == 24 && $8 == 3 { calls = 1 }
     $0 == "mpki tiny_loop 4 2 10 200.000" { loop_line = 1 }
     $0 == "mpki tiny_calls 21 3 91 32.967" { calls_line = 1 }
-    END { exit !(loop && calls && loop_line && calls_line) }'; then
+    $0 == "itp tiny_calls 0 0 0 91 0.000 0.000" { calls_itp = 1 }
+    $0 == "itp tiny_indirect 6 3 6 19 157.895 315.789" { indirect_itp = 1 }
+    END { exit !(loop && calls && loop_line && calls_line && calls_itp && indirect_itp) }'; then
   echo "runner               pass"
   passed=$((passed + 1))
 else

@@ -58,10 +58,14 @@ void sweep(Model &model, int64_t &now) {
     for (unsigned table = 1; table <= kTageTables; table++) {
       result |= model.tage_write(table, row, kTageRowInit, kTageRowMask, kSourceInit);
     }
+    for (unsigned table = 1; model.itp_attached() && row < kItpRows && table <= kItpTables; table++) {
+      result |= model.itp_write(table, row, 0, kItpEntryMask, kItpSourceInit);
+    }
     result |= model.end_cycle();
     EXPECT(result == 0);
   }
   EXPECT(model.sweep_done());
+  EXPECT(!model.itp_attached() || model.itp().init_done());
 }
 
 // Cycle start for flows that are about other events. They show the model the
@@ -1446,6 +1450,20 @@ void test_dpi() {
   }
   EXPECT(hcm_itp_lookup(1, itp_rows, itp_tags) == 0 && hcm_itp_predict(0, 0) == 0);
   EXPECT(hcm_usealt(2) == kUseAltReset && hcm_end_cycle() == 0);
+
+  // The block's record, all 274 bits through the DPI vector
+  EXPECT(hcm_cycle(now++) == 0 && hcm_end_cycle() == 0);
+  ItpRecord record;
+  record.enabled = true;
+  record.tag.fill(0x100);
+  record.used = 0x1010;
+  std::array<uint32_t, kItpRecordWords> words = itp_record_bits(record);
+  svBitVecVal bits[kItpRecordWords];
+  for (unsigned word = 0; word < kItpRecordWords; word++) bits[word] = words[word];
+  EXPECT(hcm_cycle(now++) == 0 && hcm_alloc(2, 0) == 0 && hcm_itp_alloc(2, 0, 0, 0, 0x2020) == 0);
+  EXPECT(hcm_itp_record(0, 1, bits) == 0 && hcm_itp_predict(0, 0) == 0 && hcm_end_cycle() == 0);
+  EXPECT(hcm_itp_lfsr() == kItpLfsrSeed && hcm_itp_counter(17) == -1 && hcm_itp_counter(kItpCounterNoRecord) == 0);
+  EXPECT(hcm_itp_provider_count(0) == 0 && hcm_counter(kCounterOverrides) == 0);
 }
 
 // Tagged tables: cycle-ordered model
@@ -2071,6 +2089,1095 @@ void test_baseline_thrash(const std::string &directory) {
   EXPECT(result.stats.cond == 9 && result.stats.mispredicted == 7);
 }
 
+
+// Far slots in the BTB
+
+void test_far_slots() {
+  Tables tables;
+  uint64_t pc = 0x1000;  // set 0x80, tag 0 for thread 0
+  Slot far = make_slot(4, kIndirectCall, 0);
+  far.delta = kDeltaFar;
+  tables.btb[0][0x80] = put_slot(make_entry(0, 0), 0, far);
+
+  // s1 takes the next window as the target of a far slot
+  Block block = predict(tables, 0, pc, true);
+  EXPECT(block.taken && block.end_offset == 4 && block.next_pc == 0x1020 && ends_indirect(block));
+  EXPECT(rebuild_target(0xFFFFFFFFFFE2, far) == 0);
+
+  // Repeat with another far target: same delta and target bits, no write
+  const uint64_t far_target = 0x9000000;
+  uint16_t lfsr = kLfsrSeed;
+  Packet packet = train(block, mispredict(4, kIndirectCall, true, far_target), RecentRows(), lfsr);
+  EXPECT(!packet.btb.valid && lfsr == kLfsrSeed);
+
+  // A near target retargets the far slot: type, flag, delta and target bits
+  packet = train(block, mispredict(4, kIndirectCall, true, 0x5000), RecentRows(), lfsr);
+  EXPECT(packet.btb.valid && packet.btb.way == 0 && packet.btb.mask == field_mask(0, kSlotRewriteWidth));
+  Slot written = get_slot(packet.btb.data, 0);
+  EXPECT(written.valid && written.delta == 0 && written.target_bits == 0x2800 && written.type == kIndirectCall);
+
+  // A near slot retargeted to a far target becomes a far slot
+  tables.btb[0][0x80] = put_slot(make_entry(0, 0), 0, make_slot(4, kIndirect, 0x5000));
+  block = predict(tables, 0, pc, true);
+  EXPECT(block.next_pc == 0x5000 && ends_indirect(block));
+  packet = train(block, mispredict(4, kIndirect, true, far_target), RecentRows(), lfsr);
+  written = get_slot(packet.btb.data, 0);
+  EXPECT(packet.btb.valid && packet.btb.mask == field_mask(0, kSlotRewriteWidth));
+  EXPECT(written.valid && written.delta == kDeltaFar && written.target_bits == 0 && written.type == kIndirect);
+
+  // Insert into the window way: slot 1 is free
+  Block miss = predict(tables, 0, 0x1010, true);
+  EXPECT(miss.slots == 0 && miss.snapshot.hit);
+  packet = train(miss, mispredict(12, kIndirectCall, true, far_target), RecentRows(), lfsr);
+  written = get_slot(packet.btb.data, 1);
+  EXPECT(packet.btb.valid && packet.btb.mask == field_mask(slot_lsb(1), kSlotWidth));
+  EXPECT(written.valid && written.offset == 12 && written.delta == kDeltaFar && written.target_bits == 0);
+
+  // No window way: a new entry with the far slot, and the LFSR steps
+  Block cold = predict(Tables(), 0, pc, true);
+  packet = train(cold, mispredict(6, kIndirect, true, far_target), RecentRows(), lfsr);
+  written = get_slot(packet.btb.data, 0);
+  EXPECT(packet.btb.valid && packet.btb.mask == kEntryMask && written.delta == kDeltaFar && written.offset == 6);
+  EXPECT(lfsr == lfsr_next(kLfsrSeed));
+
+  // Calls, jumps and returns out of reach are never stored
+  for (unsigned type : {unsigned(kJump), unsigned(kCall), unsigned(kReturn)}) {
+    packet = train(cold, mispredict(6, type, true, far_target), RecentRows(), lfsr);
+    EXPECT(!packet.btb.valid);
+    packet = train(miss, mispredict(12, type, true, far_target), RecentRows(), lfsr);
+    EXPECT(!packet.btb.valid);
+  }
+
+  // A return slot that goes out of reach loses its valid bit
+  tables.btb[0][0x80] = put_slot(make_entry(0, 0), 0, make_slot(4, kReturn, 0x5000));
+  block = predict(tables, 0, pc, true);
+  packet = train(block, mispredict(4, kReturn, true, far_target), RecentRows(), lfsr);
+  EXPECT(packet.btb.valid && packet.btb.mask == field_mask(kSlotValidBit, 1) && !get_slot(packet.btb.data, 0).valid);
+}
+
+// Outcome export of a retired block
+
+void test_itp_outcome() {
+  Tables tables;
+  tables.btb[0][0x80] = put_slot(make_entry(0, 0), 0, make_slot(4, kIndirect, 0x5000));
+  tables.btb[0][0x81] = put_slot(make_entry(0, 0), 0, make_slot(4, kCall, 0x5000));
+  Block indirect = predict(tables, 0, 0x1000, true);
+  Block call = predict(tables, 0, 0x1020, true);
+  EXPECT(ends_indirect(indirect) && !ends_indirect(call));
+
+  // No flush record: the kept range ends at the indirect slot
+  OutcomeExport result = indirect_outcome(indirect, Outcome());
+  EXPECT(result.valid && result.ind && !result.misp && result.target == 0);
+  EXPECT(!indirect_outcome(call, Outcome()).ind);
+
+  // Mispredicted indirect target, with or without a slot
+  result = indirect_outcome(indirect, mispredict(4, kIndirect, true, 0x7000));
+  EXPECT(result.ind && result.misp && result.target == 0x7000);
+  result = indirect_outcome(call, mispredict(10, kIndirectCall, true, 0xABCDEF012346));
+  EXPECT(result.ind && result.misp && result.target == 0xABCDEF012346);
+
+  // Any other record: the range does not end at an executed indirect branch
+  result = indirect_outcome(indirect, mispredict(2, kCond, true, 0x1100));
+  EXPECT(!result.ind && !result.misp && result.target == 0);
+  Outcome replay;
+  replay.record = FlushRecord{true, kReplay, 4, kIndirect, false, false, 0x1008};
+  EXPECT(!indirect_outcome(indirect, replay).ind);
+  Outcome not_branch;
+  not_branch.record = FlushRecord{true, kNotBranch, 4, 0, false, false, 0x100C};
+  EXPECT(!indirect_outcome(indirect, not_branch).ind);
+  result = indirect_outcome(indirect, mispredict(4, kReturn, true, 0x7000));
+  EXPECT(!result.ind && !result.misp);
+
+  ItpOutcome exported = itp_outcome(indirect, mispredict(4, kIndirect, true, 0x7000));
+  EXPECT(exported.ind && exported.misp && exported.target == 0x3800);
+}
+
+// Indirect-target predictor rules
+
+void test_itp_hashes() {
+  uint64_t pc = 0x123456789ABC;
+  EXPECT(itp_index(pc, 3, 0x5A5, 0xBEEF, 1) == 0xCE);
+  EXPECT(itp_index(pc, 3, 0x7FF, 0xBEEF, 5) == 0xA5);
+  EXPECT(itp_index(pc, 0, 0, 0, 2) == 0x137);
+  EXPECT(itp_tag(pc, 0xABC, 0x3FF) == 0x2AB);
+  EXPECT(itp_tag(pc, 0x123, 0x456) == 0x666);
+
+  // Table j hashes the folds of BPU table j+1
+  Folds folds;
+  folds.index.fill(0x7FF);
+  folds.tag1.fill(0xFFF);
+  folds.tag2.fill(0x7FF);
+  folds.index[1] = 0x5A5;
+  folds.tag1[1] = 0xABC;
+  folds.tag2[1] = 0x3FF;
+  folds.index[5] = 0x7FF;
+  folds.tag1[5] = 0x123;
+  folds.tag2[5] = 0x456;
+  ItpLookup lookup = itp_hash(pc, 3, folds, 0xBEEF, true);
+  EXPECT(lookup.tid == 3 && lookup.enabled);
+  EXPECT(lookup.index[0] == 0xCE && lookup.tag[0] == 0x2AB);
+  EXPECT(lookup.index[4] == 0xA5 && lookup.tag[4] == 0x666);
+
+  // Thread 0 at 0x1000 with empty history reads row 0x80 with tag 0x80 everywhere
+  lookup = itp_hash(0x1000, 0, Folds(), 0, false);
+  for (unsigned table = 0; table < kItpTables; table++) EXPECT(lookup.index[table] == 0x80 && lookup.tag[table] == 0x80);
+  EXPECT(!lookup.enabled);
+  EXPECT(itp_hash(0x1000, 1, Folds(), 0, true).index[2] == 0);
+
+  // Entry layout and the LFSR from its seed
+  ItpEntry entry{0x123456789AB, 0xABC, 2, 3, true};
+  EXPECT(itp_pack(entry) == 0xF55E0123456789ABull);
+  ItpEntry back = itp_unpack(0xF55E0123456789ABull);
+  EXPECT(back.target == 0x123456789AB && back.tag == 0xABC && back.tid == 2 && back.conf == 3 && back.u);
+  const uint16_t sequence[] = {0xEED6, 0x776B, 0x8FB5, 0xF3DA, 0x79ED};
+  uint16_t lfsr = kItpLfsrSeed;
+  for (uint16_t value : sequence) {
+    lfsr = lfsr_next(lfsr);
+    EXPECT(lfsr == value);
+  }
+
+  // Record layout
+  ItpRecord record;
+  record.enabled = true;
+  record.hits = 0x14;
+  record.provider = 5;
+  record.alternate = 3;
+  record.index = {0x1FF, 0x001, 0x100, 0x0AA, 0x155};
+  record.tag = {0xFFF, 0x001, 0x800, 0x123, 0xABC};
+  record.conf = {3, 0, 1, 2, 3};
+  record.u = 0x11;
+  record.provider_target = kItpTargetMask;
+  record.alternate_target = 1;
+  record.used = uint64_t(1) << 46;
+  record.ind = true;
+  const std::array<uint32_t, kItpRecordWords> words = {0x003FF769, 0xFF555540, 0x7000003F, 0xF2757824, 0xFFFFFFF8,
+                                                        0x000FFFFF, 0x00000000, 0x00000000, 0x00030000};
+  EXPECT(itp_record_bits(record) == words);
+  EXPECT(itp_record_from_bits(words) == record);
+}
+
+ItpLookup itp_request(unsigned tid, std::array<unsigned, kItpTables> rows, std::array<unsigned, kItpTables> tags) {
+  ItpLookup lookup;
+  lookup.tid = tid;
+  lookup.enabled = true;
+  lookup.index = rows;
+  lookup.tag = tags;
+  return lookup;
+}
+
+uint64_t itp_entry(uint64_t target, unsigned tag, unsigned tid, unsigned conf, bool u) {
+  return itp_pack(ItpEntry{target, tag, tid, conf, u});
+}
+
+void test_itp_choice() {
+  ItpLookup lookup = itp_request(1, {7, 7, 7, 7, 7}, {0x11, 0x22, 0x33, 0x44, 0x55});
+  std::array<uint64_t, kItpTables> entries = {
+      itp_entry(0x400, 0x10, 1, 3, true),   // other tag
+      itp_entry(0x100, 0x22, 1, 2, false),  // hit
+      itp_entry(0, 0x33, 1, 3, true),       // zero target never hits
+      itp_entry(0x200, 0x44, 1, 0, true),   // hit at confidence 0
+      itp_entry(0x300, 0x55, 2, 1, false),  // other thread
+  };
+
+  // The provider at confidence 0 defers to the alternate
+  ItpPrediction prediction;
+  ItpRecord record = itp_select(lookup, true, entries, prediction);
+  EXPECT(record.hits == 0x0A && record.provider == 4 && record.alternate == 2);
+  EXPECT(prediction.hit && prediction.target == 0x100);
+  EXPECT(record.provider_target == 0x200 && record.alternate_target == 0x100);
+  EXPECT(record.conf == (std::array<unsigned, kItpTables>{3, 2, 3, 0, 1}) && record.u == 0x0D && record.enabled);
+
+  // Above 0 it keeps its own target
+  entries[3] = itp_entry(0x200, 0x44, 1, 1, true);
+  record = itp_select(lookup, true, entries, prediction);
+  EXPECT(prediction.hit && prediction.target == 0x200);
+
+  // Alone at confidence 0 it still provides
+  entries[3] = itp_entry(0x200, 0x44, 1, 0, true);
+  entries[1] = itp_entry(0x100, 0x23, 1, 2, false);
+  record = itp_select(lookup, true, entries, prediction);
+  EXPECT(record.hits == 0x08 && record.alternate == 0 && prediction.target == 0x200 && record.alternate_target == 0);
+
+  // An invalid lookup never hits
+  record = itp_select(lookup, false, entries, prediction);
+  EXPECT(record.hits == 0 && record.provider == 0 && !prediction.hit && prediction.target == 0);
+
+  // A swept entry (all zeros) against a thread-0 lookup whose tag is 0
+  std::array<uint64_t, kItpTables> swept{};
+  record = itp_select(itp_request(0, {0, 0, 0, 0, 0}, {0, 0, 0, 0, 0}), true, swept, prediction);
+  EXPECT(record.hits == 0 && !prediction.hit);
+}
+
+ItpRecord provider_record(unsigned provider, uint64_t target, unsigned conf, bool u) {
+  ItpRecord record;
+  record.enabled = true;
+  record.index = {10, 20, 30, 40, 50};
+  record.tag = {0x11, 0x22, 0x33, 0x44, 0x55};
+  record.provider = provider;
+  record.hits = provider ? 1u << (provider - 1) : 0;
+  record.provider_target = provider ? target : 0;
+  if (provider) {
+    record.conf[provider - 1] = conf;
+    record.u = unsigned(u) << (provider - 1);
+  }
+  record.used = target;
+  record.ind = true;
+  return record;
+}
+
+void test_itp_provider_update() {
+  ItpRecent none;
+  ItpTraining training;
+  uint16_t lfsr = kItpLfsrSeed;
+
+  // Right target: confidence up, u set without an alternate
+  ItpRecord record = provider_record(3, 0x500, 2, false);
+  ItpPacket packet = itp_train(record, 1, ItpOutcome{true, false, 0}, none, lfsr, training);
+  EXPECT(training.trained && !training.attempt && lfsr == kItpLfsrSeed);
+  EXPECT(packet.write[2].valid && packet.write[2].row == 30 && packet.write[2].entry == itp_entry(0x500, 0x33, 1, 3, true));
+  EXPECT(!packet.write[0].valid && !packet.write[3].valid && !packet.write[4].valid);
+
+  // Wrong target above 0: confidence down, target kept, u kept; T5 is allocated as well
+  packet = itp_train(record, 1, ItpOutcome{true, true, 0x600}, none, lfsr, training);
+  EXPECT(packet.write[2].valid && packet.write[2].entry == itp_entry(0x500, 0x33, 1, 1, false));
+  EXPECT(training.attempt && training.allocated && training.chosen == 5);
+  EXPECT(packet.write[4].valid && packet.write[4].row == 50 && packet.write[4].entry == itp_entry(0x600, 0x55, 1, 0, false));
+  EXPECT(lfsr == 0xEED6);
+
+  // Wrong target at 0: the target is replaced and confidence stays 0
+  record = provider_record(3, 0x500, 0, true);
+  packet = itp_train(record, 1, ItpOutcome{true, true, 0x600}, none, lfsr, training);
+  EXPECT(packet.write[2].entry == itp_entry(0x600, 0x33, 1, 0, true));
+
+  // A right alternate and a wrong provider clear u
+  record = provider_record(3, 0x500, 2, true);
+  record.alternate = 1;
+  record.hits |= 1;
+  record.alternate_target = 0x600;
+  packet = itp_train(record, 1, ItpOutcome{true, true, 0x600}, none, lfsr, training);
+  EXPECT(packet.write[2].entry == itp_entry(0x500, 0x33, 1, 1, false) && training.attempt);
+
+  // Both right keeps u, clear or set
+  record.alternate_target = 0x500;
+  packet = itp_train(record, 1, ItpOutcome{true, false, 0}, none, lfsr, training);
+  EXPECT(packet.write[2].entry == itp_entry(0x500, 0x33, 1, 3, true));
+  record.u = 0;
+  packet = itp_train(record, 1, ItpOutcome{true, false, 0}, none, lfsr, training);
+  EXPECT(packet.write[2].entry == itp_entry(0x500, 0x33, 1, 3, false));
+
+  // Nothing changes, nothing is written
+  record = provider_record(3, 0x500, 3, true);
+  packet = itp_train(record, 1, ItpOutcome{true, false, 0}, none, lfsr, training);
+  EXPECT(packet.empty() && training.trained);
+
+  // A newer write of the row is the base
+  ItpRecent recent;
+  ItpPacket older;
+  older.write[2] = ItpWrite{true, 30, itp_entry(0x700, 0x33, 1, 1, false)};
+  recent.push(older);
+  record = provider_record(3, 0x500, 2, false);
+  packet = itp_train(record, 1, ItpOutcome{true, false, 0}, recent, lfsr, training);
+  EXPECT(packet.write[2].entry == itp_entry(0x700, 0x33, 1, 0, true));
+
+  // A base that lost its tag, thread or target changes nothing
+  for (uint64_t stale : {itp_entry(0x500, 0x34, 1, 1, false), itp_entry(0x500, 0x33, 2, 1, false),
+                         itp_entry(0, 0x33, 1, 1, false)}) {
+    ItpRecent other;
+    older.write[2].entry = stale;
+    other.push(older);
+    packet = itp_train(record, 1, ItpOutcome{true, false, 0}, other, lfsr, training);
+    EXPECT(packet.empty());
+  }
+
+  // EN clear or no indirect branch: no training
+  record.enabled = false;
+  packet = itp_train(record, 1, ItpOutcome{true, true, 0x900}, none, lfsr, training);
+  EXPECT(packet.empty() && !training.trained && !training.attempt);
+  record.enabled = true;
+  packet = itp_train(record, 1, ItpOutcome{false, false, 0}, none, lfsr, training);
+  EXPECT(packet.empty() && !training.trained);
+}
+
+void test_itp_allocate() {
+  ItpRecent none;
+  ItpTraining training;
+
+  // No hit: T1 is taken (u set), so T2 and T3 are the two lowest candidates
+  ItpRecord record = provider_record(0, 0x100, 0, false);
+  record.u = 0x01;
+  uint16_t lfsr = 0x1234;
+  ItpPacket packet = itp_train(record, 2, ItpOutcome{true, true, 0x800}, none, lfsr, training);
+  EXPECT(training.attempt && training.allocated && training.chosen == 2 && lfsr == lfsr_next(0x1234));
+  EXPECT(packet.write[1].valid && packet.write[1].row == 20 && packet.write[1].entry == itp_entry(0x800, 0x22, 2, 0, false));
+  lfsr = 0x1235;
+  packet = itp_train(record, 2, ItpOutcome{true, true, 0x800}, none, lfsr, training);
+  EXPECT(training.chosen == 3 && packet.write[2].valid && !packet.write[1].valid);
+
+  // A recent write that set u removes a candidate
+  ItpRecent recent;
+  ItpPacket older;
+  older.write[1] = ItpWrite{true, 20, itp_entry(0x100, 0x77, 3, 0, true)};
+  recent.push(older);
+  lfsr = 0x1234;
+  itp_train(record, 2, ItpOutcome{true, true, 0x800}, recent, lfsr, training);
+  EXPECT(training.chosen == 3);
+
+  // One candidate, whatever lfsr[0] says
+  record = provider_record(4, 0x100, 1, false);
+  for (uint16_t seed : {uint16_t(0x1234), uint16_t(0x1235)}) {
+    lfsr = seed;
+    packet = itp_train(record, 2, ItpOutcome{true, true, 0x800}, none, lfsr, training);
+    EXPECT(training.allocated && training.chosen == 5 && packet.write[4].entry == itp_entry(0x800, 0x55, 2, 0, false));
+    EXPECT(packet.write[3].valid && lfsr == lfsr_next(seed));
+  }
+
+  // No candidate: the attempt fails and the LFSR still steps
+  record = provider_record(3, 0x100, 1, false);
+  record.u = 0x18;
+  lfsr = 0x1234;
+  packet = itp_train(record, 2, ItpOutcome{true, true, 0x800}, none, lfsr, training);
+  EXPECT(training.attempt && !training.allocated && lfsr == lfsr_next(0x1234));
+  EXPECT(packet.write[2].valid && !packet.write[3].valid && !packet.write[4].valid);
+
+  // T5 provides: no attempt
+  record = provider_record(5, 0x100, 1, false);
+  lfsr = 0x1234;
+  itp_train(record, 2, ItpOutcome{true, true, 0x800}, none, lfsr, training);
+  EXPECT(!training.attempt && lfsr == 0x1234);
+
+  // The provider held the target and the alternate was used: no attempt
+  record = provider_record(2, 0x800, 0, false);
+  record.alternate = 1;
+  record.hits |= 1;
+  record.alternate_target = 0x900;
+  packet = itp_train(record, 2, ItpOutcome{true, true, 0x800}, none, lfsr, training);
+  EXPECT(!training.attempt && lfsr == 0x1234 && packet.write[1].entry == itp_entry(0x800, 0x22, 2, 1, true));
+}
+
+void test_itp_recent() {
+  ItpRecent recent;
+  for (unsigned row = 1; row <= 5; row++) {
+    ItpPacket packet;
+    packet.write[0] = ItpWrite{true, row, itp_entry(row, 1, 0, 0, true)};
+    if (row == 5) packet.write[3] = ItpWrite{true, 2, itp_entry(0x44, 1, 0, 0, true)};
+    recent.push(packet);
+  }
+
+  // Four per table, newest first
+  EXPECT(recent.find(0, 1) == nullptr && recent.records(0).size() == 4);
+  EXPECT(recent.find(0, 2) && *recent.find(0, 2) == itp_entry(2, 1, 0, 0, true));
+  ItpPacket again;
+  again.write[0] = ItpWrite{true, 3, itp_entry(0x33, 1, 0, 0, true)};
+  recent.push(again);
+  EXPECT(*recent.find(0, 3) == itp_entry(0x33, 1, 0, 0, true) && recent.find(0, 2) == nullptr);
+
+  // An aging write clears u of every record of its table and row
+  recent.clear_u(0, 3);
+  EXPECT(*recent.find(0, 3) == itp_entry(0x33, 1, 0, 0, false));
+  EXPECT(recent.records(0)[3].row == 3 && recent.records(0)[3].entry == itp_entry(3, 1, 0, 0, false));
+  EXPECT(*recent.find(0, 4) == itp_entry(4, 1, 0, 0, true) && *recent.find(3, 2) == itp_entry(0x44, 1, 0, 0, true));
+}
+
+// Indirect-target predictor cycle model, driven directly
+
+void itp_initialize(ItpModel &itp) {
+  for (unsigned row = 0; row < kItpRows; row++) {
+    for (unsigned table = 0; table < kItpTables; table++) itp.init_write(table);
+  }
+}
+
+ItpInputs itp_lookup_input(const ItpLookup &request) {
+  ItpInputs inputs;
+  inputs.lookup = true;
+  inputs.request = request;
+  return inputs;
+}
+
+ItpInputs itp_alloc_input(unsigned tid, unsigned handle, uint64_t used) {
+  ItpInputs inputs;
+  inputs.alloc = true;
+  inputs.alloc_tid = tid;
+  inputs.alloc_handle = handle;
+  inputs.alloc_ind = true;
+  inputs.alloc_target = used;
+  return inputs;
+}
+
+void test_itp_init_gate() {
+  ItpModel itp;
+  ItpLookup request = itp_request(1, {5, 5, 5, 5, 5}, {1, 2, 3, 4, 5});
+  itp.tables()[0][5] = itp_entry(0x123, 1, 1, 1, false);
+
+  // Before the sweep's last write every lookup is invalid and leaves an invalid record
+  EXPECT(!itp.step(0, itp_lookup_input(request)).lookup_valid);
+  itp.step(1, ItpInputs());
+  const ItpCycle &early = itp.step(2, itp_alloc_input(1, 9, 0x40));
+  EXPECT(!early.port.hit && early.record && !early.record_valid && !itp.record_valid(9));
+
+  for (unsigned row = 0; row < kItpRows - 1; row++) {
+    for (unsigned table = 0; table < kItpTables; table++) itp.init_write(table);
+  }
+  EXPECT(!itp.step(3, itp_lookup_input(request)).lookup_valid);
+  for (unsigned table = 0; table < kItpTables - 1; table++) itp.init_write(table);
+  EXPECT(!itp.init_done() && !itp.step(4, itp_lookup_input(request)).lookup_valid);
+  itp.init_write(kItpTables - 1);
+  EXPECT(itp.init_done() && itp.tables()[0][5] == 0);
+
+  // The first lookup after the sweep is valid and hits
+  itp.tables()[0][5] = itp_entry(0x123, 1, 1, 1, false);
+  EXPECT(itp.step(5, itp_lookup_input(request)).lookup_valid);
+  itp.step(6, ItpInputs());
+  const ItpCycle &first = itp.step(7, itp_alloc_input(1, 9, 0x40));
+  EXPECT(first.port.hit && first.port.target == 0x123 && first.record_valid && itp.record_valid(9));
+  EXPECT(first.record_data.provider == 1 && first.record_data.used == 0x40 && first.record_data.ind);
+  EXPECT(itp.counter(2 + 3 * 1) == 1);
+
+  // EN clear: the lookup and record go on, the port shows no hit and USED does not count
+  request.enabled = false;
+  itp.step(8, itp_lookup_input(request));
+  itp.step(9, ItpInputs());
+  const ItpCycle &disabled = itp.step(10, itp_alloc_input(1, 10, 0x40));
+  EXPECT(!disabled.port.hit && disabled.port.target == 0 && disabled.record_valid);
+  EXPECT(disabled.record_data.hits == 1 && !disabled.record_data.enabled && itp.counter(5) == 1);
+}
+
+// A training of one record in the model's own pipeline: allocation, bypass and the write
+void test_itp_pipeline() {
+  ItpModel itp;
+  itp_initialize(itp);
+  ItpLookup request = itp_request(1, {10, 20, 30, 40, 50}, {1, 2, 3, 4, 5});
+  ItpInputs idle;
+  idle.age_enable = false;
+
+  ItpInputs inputs = itp_lookup_input(request);
+  inputs.age_enable = false;
+  EXPECT(itp.step(0, inputs).lookup_valid);
+  itp.step(1, idle);
+  inputs = itp_alloc_input(1, 0, 0x111);
+  inputs.age_enable = false;
+  const ItpCycle &allocated = itp.step(2, inputs);
+  EXPECT(allocated.record && allocated.record_valid && allocated.record_data.hits == 0);
+  EXPECT(allocated.record_data.index == request.index && allocated.record_data.tag == request.tag);
+
+  // Retire (t1), then the outcome in t3: no provider, so T2 (lfsr[0] set) is allocated
+  inputs = idle;
+  inputs.retire = true;
+  inputs.retire_tid = 1;
+  inputs.retire_handle = 0;
+  itp.step(3, inputs);
+  EXPECT(!itp.record_valid(0));
+  itp.step(4, idle);
+  inputs = idle;
+  inputs.outcome = true;
+  inputs.outcome_value = ItpOutcome{true, true, 0x900};
+  const ItpCycle &trained = itp.step(5, inputs);
+  EXPECT(trained.train && trained.train_record_valid && !trained.enqueue);
+  EXPECT(itp.counter(kItpCounterAllocs) == 1 && itp.counter(3) == 1 && itp.counter(4) == 1 && itp.lfsr() == 0xEED6);
+  const uint64_t written = itp_entry(0x900, 2, 1, 0, false);
+  EXPECT(itp.recent().find(1, 20) && *itp.recent().find(1, 20) == written);
+  EXPECT(itp.provider_count(0) == 1);
+
+  // t4 enqueues, the write goes in the next cycle
+  const ItpCycle &queued = itp.step(6, idle);
+  EXPECT(queued.enqueue && !queued.drop && itp.buffered() == 1 && !queued.writes[1].valid);
+
+  // The lookup of the write cycle reads the written entry in place of the RAM data
+  inputs = itp_lookup_input(request);
+  inputs.age_enable = false;
+  const ItpCycle &write_cycle = itp.step(7, inputs);
+  EXPECT(write_cycle.writes[1].valid && write_cycle.writes[1].row == 20 && write_cycle.writes[1].data == written);
+  EXPECT(write_cycle.writes[1].mask == kItpEntryMask && write_cycle.writes[1].source == kItpSourceBuffer);
+  EXPECT(itp.tables()[1][20] == written && itp.buffered() == 0);
+  itp.step(8, idle);
+  inputs = itp_alloc_input(1, 1, 0x900);
+  inputs.age_enable = false;
+  const ItpCycle &bypassed = itp.step(9, inputs);
+  EXPECT(bypassed.port.hit && bypassed.port.target == 0x900);
+  EXPECT(bypassed.record_data.provider == 2 && bypassed.record_data.hits == 2 &&
+         bypassed.record_data.provider_target == 0x900);
+
+  // Two trainings of one handle: the second finds the record invalid
+  inputs = idle;
+  inputs.retire = true;
+  inputs.retire_tid = 1;
+  inputs.retire_handle = 1;
+  itp.step(10, inputs);
+  itp.step(11, inputs);
+  inputs = idle;
+  inputs.outcome = true;
+  inputs.outcome_value = ItpOutcome{true, false, 0};
+  const ItpCycle &right = itp.step(12, inputs);
+  EXPECT(right.train && right.train_record_valid);
+  const ItpCycle &second = itp.step(13, inputs);
+  EXPECT(second.train && !second.train_record_valid && itp.counter(kItpCounterNoRecord) == 1);
+  EXPECT(itp.counter(3) == 3 && itp.counter(4) == 1 && itp.provider_count(2) == 1);
+
+  // The provider hit and was right: confidence 1 and u set, enqueued in the cycle of the second training
+  EXPECT(second.enqueue);
+  const ItpCycle &provider = itp.step(14, idle);
+  EXPECT(provider.writes[1].valid && provider.writes[1].data == itp_entry(0x900, 2, 1, 1, true));
+}
+
+// Twelve trainings of a packet each against an aging sweep on the same table. The
+// sweep and the buffer take turns on T5, so the buffer fills and drops every other
+// packet from the eighth on. Every packet is an allocation in T5, because T1 to T4
+// read u set and no hit.
+void test_itp_buffer_drop() {
+  ItpModel itp;
+  itp_initialize(itp);
+  for (unsigned table = 0; table < 4; table++) itp.tables()[table][7] = itp_entry(0x1, 0xFFF, 2, 0, true);
+  ItpLookup request = itp_request(2, {7, 7, 7, 7, 8}, {1, 2, 3, 4, 5});
+  const unsigned packets = 12;
+  auto base = [] {
+    ItpInputs inputs;
+    inputs.age_enable = true;
+    inputs.age_period = 0;
+    return inputs;
+  };
+
+  // Records for handles 0 to 11
+  int64_t now = 0;
+  for (; now < packets + 2; now++) {
+    ItpInputs inputs = base();
+    if (now < packets) {
+      inputs.lookup = true;
+      inputs.request = request;
+    }
+    if (now >= 2) {
+      inputs.alloc = true;
+      inputs.alloc_tid = 2;
+      inputs.alloc_handle = unsigned(now - 2);
+      inputs.alloc_ind = true;
+      inputs.alloc_target = 0x10;
+    }
+    itp.step(now, inputs);
+  }
+  EXPECT(itp.record_valid(11) && itp.record(11).u == 0x0F && itp.record(11).hits == 0);
+
+  // Handle k retires at 20+k, trains at 22+k and meets t4 at 23+k. The first training
+  // starts the sweep at 23, in the cycle of the first enqueue.
+  std::vector<bool> enqueued, dropped;
+  std::vector<unsigned> sources;
+  for (now = 20; now < 20 + packets + 12; now++) {
+    ItpInputs inputs = base();
+    int64_t retired = now - 20;
+    if (retired < packets) {
+      inputs.retire = true;
+      inputs.retire_tid = 2;
+      inputs.retire_handle = unsigned(retired);
+    }
+    if (retired >= 2 && retired - 2 < packets) {
+      inputs.outcome = true;
+      inputs.outcome_value = ItpOutcome{true, true, 0x1000 + uint64_t(retired)};
+    }
+    const size_t held = itp.buffered();
+    const ItpCycle &cycle = itp.step(now, inputs);
+    EXPECT(held <= kItpPackets);
+    if (now >= 23) {
+      enqueued.push_back(cycle.enqueue);
+      dropped.push_back(cycle.drop);
+      sources.push_back(cycle.writes[4].valid ? cycle.writes[4].source : 9);
+    }
+    if (now == 22) EXPECT(!cycle.writes[0].valid);
+    if (now == 23) EXPECT(itp.aging() && cycle.writes[0].source == kItpSourceAging && cycle.writes[0].row == 0);
+  }
+
+  // t4 of packets 0 to 11 falls in cycles 23 to 34; 7, 9 and 11 are dropped
+  for (unsigned packet = 0; packet < packets; packet++) {
+    bool drop = packet >= 7 && packet % 2 == 1;
+    EXPECT(enqueued[packet] == !drop && dropped[packet] == drop);
+  }
+  EXPECT(itp.counter(kItpCounterDropped) == 3 && itp.counter(kItpCounterAllocs) == packets);
+
+  // T5 alternates from the first meeting: sweep alone at 23, then buffer, sweep, buffer ...
+  EXPECT(sources[0] == kItpSourceAging);
+  for (unsigned step = 1; step < 18; step++) {
+    EXPECT(sources[step] == (step % 2 ? kItpSourceBuffer : kItpSourceAging));
+  }
+  EXPECT(itp.age_pointer(0) == unsigned(now - 23) && itp.age_pointer(4) < itp.age_pointer(0));
+
+  // Nine packets were enqueued and every one of them wrote once
+  unsigned buffer_writes = 0;
+  for (unsigned source : sources) buffer_writes += source == kItpSourceBuffer;
+  EXPECT(buffer_writes == 9 && itp.buffered() == 0);
+}
+
+// An aging write clears u in the recent-write records held at the start of its
+// cycle. The record pushed in that cycle and the buffered packet keep theirs, so
+// the table ends with u set again.
+void test_itp_aging_records() {
+  ItpModel itp;
+  itp_initialize(itp);
+  itp.tables()[1][1] = itp_entry(0x300, 0x22, 1, 1, false);
+  ItpLookup request = itp_request(1, {5, 1, 5, 5, 5}, {1, 0x22, 3, 4, 5});
+  auto at = [&](int64_t now, ItpInputs inputs) -> const ItpCycle & {
+    inputs.age_enable = true;
+    inputs.age_period = 0;
+    return itp.step(now, inputs);
+  };
+
+  at(10, itp_lookup_input(request));
+  at(11, itp_lookup_input(request));
+  at(12, itp_alloc_input(1, 1, 0x300));
+  at(13, itp_alloc_input(1, 2, 0x300));
+  EXPECT(itp.record(1).provider == 2 && itp.record(2).provider == 2 && itp.record(2).conf[1] == 1);
+
+  // A (handle 60, no record) starts the sweep, B1 and B2 train the provider
+  ItpInputs inputs;
+  inputs.retire = true;
+  inputs.retire_tid = 1;
+  inputs.retire_handle = 60;
+  at(100, inputs);
+  inputs.retire_handle = 1;
+  at(101, inputs);
+  inputs.retire_handle = 2;
+  inputs.outcome = true;
+  inputs.outcome_value = ItpOutcome{true, false, 0};
+  const ItpCycle &start = at(102, inputs);
+  EXPECT(start.train && !start.train_record_valid && !start.writes[1].valid);
+  EXPECT(itp.counter(kItpCounterNoRecord) == 1 && itp.counter(3) == 1);
+
+  inputs = ItpInputs();
+  inputs.outcome = true;
+  inputs.outcome_value = ItpOutcome{true, false, 0};
+  const ItpCycle &first = at(103, inputs);
+  EXPECT(itp.aging() && first.writes[1].source == kItpSourceAging && first.writes[1].row == 0);
+  EXPECT(itp.recent().records(1).size() == 1 && itp.recent().records(1)[0].entry == itp_entry(0x300, 0x22, 1, 2, true));
+
+  const ItpCycle &second = at(104, inputs);
+  EXPECT(second.writes[1].source == kItpSourceAging && second.writes[1].row == 1 && second.enqueue);
+  const auto &records = itp.recent().records(1);
+  EXPECT(records.size() == 2 && records[0].entry == itp_entry(0x300, 0x22, 1, 3, true));
+  EXPECT(records[1].entry == itp_entry(0x300, 0x22, 1, 2, false));
+  EXPECT((itp.tables()[1][1] & kItpUMask) == 0);
+
+  // B1's packet wins the first meeting, the sweep the second, then B2's packet
+  const ItpCycle &third = at(105, ItpInputs());
+  EXPECT(third.writes[1].source == kItpSourceBuffer && third.writes[1].data == itp_entry(0x300, 0x22, 1, 2, true));
+  EXPECT(third.writes[0].source == kItpSourceAging && third.writes[0].row == 2 && itp.sweep_first(1));
+  const ItpCycle &fourth = at(106, ItpInputs());
+  EXPECT(fourth.writes[1].source == kItpSourceAging && fourth.writes[1].row == 2 && !itp.sweep_first(1));
+  const ItpCycle &fifth = at(107, ItpInputs());
+  EXPECT(fifth.writes[1].source == kItpSourceBuffer && itp.tables()[1][1] == itp_entry(0x300, 0x22, 1, 3, true));
+  EXPECT(itp.counter(3) == 3 && itp.provider_count(2) == 2);
+
+  // The lookup of a row that the sweep writes reads an entry of all zeros
+  for (int64_t now = 108; itp.age_pointer(1) < 7; now++) at(now, ItpInputs());
+  itp.tables()[1][7] = itp_entry(0x300, 0x22, 1, 1, false);
+  request.index[1] = 7;
+  const ItpCycle &aged = at(200, itp_lookup_input(request));
+  EXPECT(aged.writes[1].source == kItpSourceAging && aged.writes[1].row == 7);
+  at(201, ItpInputs());
+  const ItpCycle &missed = at(202, itp_alloc_input(1, 3, 0x300));
+  EXPECT(!missed.port.hit && missed.record_data.hits == 0 && missed.record_data.conf[1] == 0);
+  EXPECT(itp.tables()[1][7] == itp_entry(0x300, 0x22, 1, 1, false));
+}
+
+// Indirect-target predictor attached to the cycle-ordered model
+
+// Shows the model every predictor event it expects this cycle, as an RTL that agrees would
+int itp_agree(Model &model) {
+  const ItpCycle expected = model.itp_expected();
+  int result = model.itp_lookup(expected.lookup_valid, expected.rows, expected.tags);
+  result |= model.itp_predict(expected.port.hit, itp_pc(expected.port.target));
+  unsigned tid = 0;
+  bool due = model.ind_override_expected(tid);
+  result |= model.itp_ind_override(due, tid);
+  const AllocExport alloc = model.alloc_expected();
+  if (alloc.valid) result |= model.itp_alloc(alloc.tid, alloc.handle, alloc.ind, alloc.ovr, alloc.target);
+  if (expected.record) {
+    result |= model.itp_record(expected.record_handle, expected.record_valid, itp_record_bits(expected.record_data));
+  }
+  const RetireExport retired = model.retire_expected();
+  if (retired.valid) result |= model.itp_retire(retired.tid, retired.handle);
+  const OutcomeExport outcome = model.outcome_expected();
+  if (outcome.valid) result |= model.itp_outcome(outcome.ind, outcome.misp, outcome.target);
+  if (expected.enqueue || expected.drop) result |= model.itp_packet(expected.enqueue, expected.drop);
+  for (unsigned table = 0; table < kItpTables; table++) {
+    const ItpTableWrite &write = expected.writes[table];
+    if (write.valid) result |= model.itp_write(table + 1, write.row, write.data, write.mask, write.source);
+  }
+  return result;
+}
+
+int finish(Model &model) { return itp_agree(model) | model.end_cycle(); }
+
+std::array<unsigned, kItpTables> itp_same(unsigned value) {
+  std::array<unsigned, kItpTables> values{};
+  values.fill(value);
+  return values;
+}
+
+void test_model_itp_sweep() {
+  Model model;
+  model.echo = false;
+  auto bpu_row = [&model](unsigned row) {
+    int result = model.btb_write(15, row, 0, kEntryMask, true);
+    result |= model.bim_write(row, kBimInitRow, ~uint64_t(0), true);
+    for (unsigned table = 1; table <= kTageTables; table++) {
+      result |= model.tage_write(table, row, kTageRowInit, kTageRowMask, kSourceInit);
+    }
+    return result;
+  };
+
+  // Row r of every predictor table goes with the BPU's sweep row r
+  model.cycle(0);
+  EXPECT(bpu_row(0) == 0);
+  for (unsigned table = 1; table <= 4; table++) EXPECT(model.itp_write(table, 0, 0, kItpEntryMask, kItpSourceInit) == 0);
+  EXPECT(model.end_cycle() != 0 && contains(model.last_mismatch, "itp write T5 sweep expected=row 0 seen=none"));
+
+  model.reset();
+  model.cycle(0);
+  EXPECT(model.itp_write(1, 0, 0, kItpEntryMask, kItpSourceInit) != 0 &&
+         contains(model.last_mismatch, "itp write T1 sweep row expected=with the BPU sweep row seen=no BPU sweep row"));
+
+  model.reset();
+  model.cycle(0);
+  EXPECT(bpu_row(0) == 0);
+  EXPECT(model.itp_write(1, 1, 0, kItpEntryMask, kItpSourceInit) != 0 &&
+         contains(model.last_mismatch, "itp write T1 sweep row expected=0 seen=1"));
+  EXPECT(model.itp_write(2, 0, 1, kItpEntryMask, kItpSourceInit) != 0 &&
+         contains(model.last_mismatch, "itp write T2 sweep data"));
+
+  // The whole sweep, then no more sweep rows and no training writes
+  model.reset();
+  int64_t now = 0;
+  sweep(model, now);
+  model.cycle(now);
+  EXPECT(model.itp_write(3, 0, 0, kItpEntryMask, kItpSourceInit) != 0 &&
+         contains(model.last_mismatch, "itp write T3 sweep expected=no write after last row"));
+  EXPECT(model.itp_write(4, 0, 0, kItpUMask, kItpSourceAging) != 0 &&
+         contains(model.last_mismatch, "itp write T4 expected=none"));
+  EXPECT(model.itp_packet(true, false) != 0 && contains(model.last_mismatch, "itp packet expected=none seen=enqueue"));
+  EXPECT(model.itp_predict(false, 0) == 0 && model.itp_lfsr() == kItpLfsrSeed);
+
+  // Detached, the predictor's own events are refused and the port must show no hit
+  Model alone;
+  alone.echo = false;
+  alone.itp_enable(false);
+  alone.reset();
+  EXPECT(!alone.itp_attached());
+  alone.cycle(0);
+  EXPECT(alone.itp_lookup(false, itp_same(0), itp_same(0)) != 0 && contains(alone.last_mismatch, "no predictor attached"));
+  EXPECT(alone.itp_write(1, 0, 0, kItpEntryMask, kItpSourceInit) != 0);
+  EXPECT(alone.itp_predict(false, 0) == 0 && alone.end_cycle() == 0);
+  alone.cycle(1);
+  EXPECT(alone.itp_predict(true, 0x1000) != 0 && contains(alone.last_mismatch, "itp predict expected=no hit"));
+}
+
+// 0x1000 of thread 0 ends at a far indirect call at offset 4. T3 of the predictor
+// gives 0x6000, so s3 overrides the next window with it. The block retires with its
+// target right and trains T3. Then, with T3 cleared, the far slot runs to the next
+// window, mispredicts and allocates.
+void test_model_indirect_override() {
+  Model model;
+  model.echo = false;
+  int64_t now = 0;
+  sweep(model, now);
+  const int64_t start = now;
+
+  Slot far = make_slot(4, kIndirectCall, 0);
+  far.delta = kDeltaFar;
+  model.tables().btb[0][0x80] = put_slot(make_entry(0, 0), 0, far);
+  auto &itp_tables = model.itp().tables();
+  itp_tables[2][0x80] = itp_entry(0x3000, 0x80, 0, 1, false);
+  const ReturnStack &stack = model.stack(0);
+  int result = 0;
+
+  start_cycle(model, start);
+  result |= model.flush(restart_at(0, 0x1000));
+  result |= finish(model);
+  start_cycle(model, start + 1);
+  result |= finish(model);
+  start_cycle(model, start + 2);
+  result |= model.grant(0, 0x1000);
+  result |= finish(model);
+  EXPECT(result == 0 && model.next_pc(0) == 0x1020 && stack.ptr == 1 && stack.top() == 0x100C);
+
+  // s1: row 0x80 with tag 0x80 in every table
+  start_cycle(model, start + 3);
+  std::array<unsigned, kItpTables> rows = itp_same(0x80);
+  rows[2] = 0x81;
+  Model wrong_row = model;
+  EXPECT(wrong_row.itp_lookup(true, rows, itp_same(0x80)) != 0 &&
+         contains(wrong_row.last_mismatch, "itp lookup T3 row expected=128 seen=129"));
+  Model wrong_tag = model;
+  EXPECT(wrong_tag.itp_lookup(true, itp_same(0x80), itp_same(0x81)) != 0 &&
+         contains(wrong_tag.last_mismatch, "itp lookup T1 tag expected=0x80 seen=0x81"));
+  Model no_lookup = model;
+  EXPECT(no_lookup.end_cycle() != 0 && contains(no_lookup.last_mismatch, "itp lookup expected=valid seen=none"));
+  result |= model.grant(0, 0x1020);
+  result |= finish(model);
+  start_cycle(model, start + 4);
+  result |= model.grant(0, 0x1040);
+  result |= finish(model);
+  EXPECT(result == 0);
+
+  // s3: one override with the predictor's target, the blocks of 0x1020 and 0x1040 are killed
+  start_cycle(model, start + 5);
+  Model no_hit = model;
+  EXPECT(no_hit.itp_predict(false, 0) != 0 && contains(no_hit.last_mismatch, "itp predict expected=hit 0x6000 seen=no hit"));
+  Model missing = model;
+  EXPECT(missing.itp_ind_override(false, 0) != 0 &&
+         contains(missing.last_mismatch, "indirect override expected=override t0 seen=none"));
+  Model wrong_ovr = model;
+  EXPECT(wrong_ovr.itp_alloc(0, 0, true, false, 0x6000) != 0 &&
+         contains(wrong_ovr.last_mismatch, "itp alloc t0 ovr expected=1 seen=0"));
+  Model wrong_target = model;
+  EXPECT(wrong_target.itp_alloc(0, 0, true, true, 0x1020) != 0 &&
+         contains(wrong_target.last_mismatch, "itp alloc t0 target expected=0x6000 seen=0x1020"));
+  result |= model.override_event(0);
+  EXPECT(model.next_pc(0) == 0x6000 && stack.ptr == 1 && stack.top() == 0x100C);
+  result |= model.alloc(0, 0);
+  Model no_record = model;
+  EXPECT(no_record.itp_predict(true, 0x6000) == 0 && no_record.end_cycle() != 0 &&
+         contains(no_record.last_mismatch, "itp record expected=handle 0 seen=none"));
+  ItpRecord stale = model.itp_expected().record_data;
+  stale.conf[2] = 2;
+  Model wrong_record = model;
+  EXPECT(wrong_record.itp_record(0, true, itp_record_bits(stale)) != 0 &&
+         contains(wrong_record.last_mismatch, "itp record CONF T3 expected=0x1 seen=0x2"));
+  result |= model.grant(0, 0x6000);
+  result |= finish(model);
+  EXPECT(result == 0 && model.counter(kCounterOverrides) == 1);
+  EXPECT(model.itp().counter(kItpCounterOverrides) == 1 && model.itp().counter(2) == 1);
+  const ItpRecord &record = model.itp().record(0);
+  EXPECT(model.itp().record_valid(0) && record.enabled && record.hits == 4 && record.provider == 3 &&
+         record.alternate == 0 && record.provider_target == 0x3000 && record.used == 0x3000 && record.ind &&
+         record.conf[2] == 1);
+
+  start_cycle(model, start + 6);
+  result |= model.fetch(taken_fetch(0, 0x1000, 4, kIndirectCall, 0x6000));
+  result |= finish(model);
+  start_cycle(model, start + 7);
+  result |= finish(model);
+  start_cycle(model, start + 8);
+  result |= model.alloc(0, 1);
+  result |= finish(model);
+  start_cycle(model, start + 9);
+  result |= model.retire(0, 0, 3);
+  result |= finish(model);
+  EXPECT(result == 0);
+
+  // Retire export in u1, outcome in u3
+  start_cycle(model, start + 10);
+  Model wrong_retire = model;
+  EXPECT(wrong_retire.itp_retire(0, 1) != 0 && contains(wrong_retire.last_mismatch, "itp retire t0 handle expected=0 seen=1"));
+  Model early_outcome = model;
+  EXPECT(early_outcome.itp_outcome(true, false, 0) != 0 && contains(early_outcome.last_mismatch, "expected=no outcome export"));
+  result |= finish(model);
+  start_cycle(model, start + 11);
+  result |= finish(model);
+  start_cycle(model, start + 12);
+  Model wrong_outcome = model;
+  EXPECT(wrong_outcome.itp_outcome(true, true, 0x6000) != 0 &&
+         contains(wrong_outcome.last_mismatch, "itp outcome expected=ind 1 misp 0 target 0x0"));
+  result |= finish(model);
+  EXPECT(model.itp().counter(0) == 1 && model.itp().counter(1) == 0 && model.itp().provider_count(3) == 1);
+  start_cycle(model, start + 13);
+  Model no_packet = model;
+  EXPECT(no_packet.end_cycle() != 0 && contains(no_packet.last_mismatch, "itp packet expected=enqueue seen=none"));
+  result |= finish(model);
+
+  // The right target raises T3's confidence and sets u
+  const uint64_t trained = itp_entry(0x3000, 0x80, 0, 2, true);
+  start_cycle(model, start + 14);
+  Model wrong_data = model;
+  EXPECT(wrong_data.itp_write(3, 0x80, trained ^ 1, kItpEntryMask, kItpSourceBuffer) != 0 &&
+         contains(wrong_data.last_mismatch, "itp write T3 data"));
+  Model no_write = model;
+  EXPECT(no_write.end_cycle() != 0 && contains(no_write.last_mismatch, "itp write T3 expected=row 128 source 0"));
+  result |= finish(model);
+  EXPECT(result == 0 && itp_tables[2][0x80] == trained);
+
+  // Second pass without a hit: the far slot gives the next window and mispredicts
+  itp_tables[2][0x80] = 0;
+  const int64_t again = start + 20;
+  start_cycle(model, again);
+  result |= model.flush(restart_at(0, 0x1000));
+  result |= finish(model);
+  start_cycle(model, again + 1);
+  result |= finish(model);
+  start_cycle(model, again + 2);
+  result |= model.grant(0, 0x1000);
+  result |= finish(model);
+  start_cycle(model, again + 3);
+  result |= finish(model);
+  start_cycle(model, again + 4);
+  result |= finish(model);
+  start_cycle(model, again + 5);
+  const AllocExport export_miss = model.alloc_expected();
+  EXPECT(export_miss.valid && export_miss.ind && !export_miss.ovr && export_miss.target == 0x1020);
+  result |= model.alloc(0, 0);
+  result |= finish(model);
+  start_cycle(model, again + 6);
+  result |= model.fetch(taken_fetch(0, 0x1000, 4, kIndirectCall, 0x1020));
+  result |= finish(model);
+  start_cycle(model, again + 7);
+  FlushEvent flush;
+  flush.record = FlushRecord{true, kMispredict, 4, kIndirectCall, false, true, 0x9000000};
+  result |= model.flush(flush);
+  result |= finish(model);
+  start_cycle(model, again + 8);
+  result |= model.retire(0, 0, 3);
+  result |= finish(model);
+  for (int64_t step = 9; step <= 13; step++) {
+    start_cycle(model, again + step);
+    if (step == 11) {
+      const OutcomeExport outcome = model.outcome_expected();
+      EXPECT(outcome.valid && outcome.ind && outcome.misp && outcome.target == 0x9000000);
+    }
+    if (step == 13) {
+      const ItpTableWrite &write = model.itp_expected().writes[1];
+      EXPECT(write.valid && write.row == 0x80 && write.data == itp_entry(0x4800000, 0x80, 0, 0, false));
+    }
+    result |= finish(model);
+  }
+  EXPECT(result == 0);
+  EXPECT(model.itp().counter(0) == 2 && model.itp().counter(1) == 1 && model.itp().counter(kItpCounterAllocs) == 1);
+  EXPECT(model.itp_lfsr() == 0xEED6 && model.itp().counter(2) == 1);
+  EXPECT(get_slot(model.tables().btb[0][0x80], 0).delta == kDeltaFar);
+}
+
+// 0x1000 of thread 0 has a conditional at 2 that the bimodal base predicts taken and
+// T3 not taken, and an indirect call at 6 to 0x5000. The TAGE override moves the end
+// onto the indirect call, where the predictor hits. With the predictor's target equal
+// to the BTB's the override is TAGE's alone, with 0x6000 it is both at once, and a
+// flush repair of the thread in s3 wins over an indirect override.
+void test_model_tage_and_indirect() {
+  Model model;
+  model.echo = false;
+  int64_t now = 0;
+  sweep(model, now);
+  int64_t cycle = now;
+
+  Tables &tables = model.tables();
+  u128 entry = put_slot(make_entry(0, 0), 0, make_slot(2, kCond, 0x1100));
+  tables.btb[0][0x80] = put_slot(entry, 1, make_slot(6, kIndirectCall, 0x5000));
+  tables.bim[0x20] = (kBimInitRow & ~uint64_t(15)) | 3;
+  put_tage(tables, 2, 0x080, tagged(0x080, 0, 1, 1));
+  auto &itp_tables = model.itp().tables();
+  itp_tables[0][0x80] = itp_entry(0x2800, 0x80, 0, 1, false);
+  const ReturnStack &stack = model.stack(0);
+  int result = 0;
+
+  // Restart, grant 0x1000 and two more blocks, and reach s3 of 0x1000
+  auto run_to_s3 = [&]() {
+    start_cycle(model, cycle++);
+    result |= model.flush(restart_at(0, 0x1000));
+    result |= finish(model);
+    start_cycle(model, cycle++);
+    result |= finish(model);
+    const uint64_t pcs[] = {0x1000, 0x1100, 0x1120};
+    for (uint64_t pc : pcs) {
+      start_cycle(model, cycle++);
+      result |= model.grant(0, pc);
+      result |= finish(model);
+    }
+    start_cycle(model, cycle++);
+  };
+
+  run_to_s3();
+  unsigned tid = 9;
+  EXPECT(!model.ind_override_expected(tid));
+  AllocExport alloc = model.alloc_expected();
+  EXPECT(alloc.valid && alloc.ind && !alloc.ovr && alloc.target == 0x5000);
+  result |= model.override_event(0);
+  result |= model.alloc(0, 0);
+  result |= finish(model);
+  EXPECT(result == 0 && model.next_pc(0) == 0x5000 && stack.ptr == 1 && stack.top() == 0x1010);
+  EXPECT(model.history(0).head == 1 && !model.history(0).bits[0] && model.history(0).path == 2);
+  EXPECT(model.counter(kCounterOverrides) == 1 && model.itp().counter(kItpCounterOverrides) == 0);
+  EXPECT(model.itp().counter(2) == 1);
+
+  // The predictor says 0x6000: one override of both kinds
+  itp_tables[0][0x80] = itp_entry(0x3000, 0x80, 0, 1, false);
+  run_to_s3();
+  EXPECT(model.ind_override_expected(tid) && tid == 0);
+  alloc = model.alloc_expected();
+  EXPECT(alloc.valid && alloc.ind && alloc.ovr && alloc.target == 0x6000 && alloc.handle == 0);
+  Model second = model;
+  result |= model.override_event(0);
+  EXPECT(second.override_event(0) == 0 && second.override_event(0) != 0 &&
+         contains(second.last_mismatch, "one override per cycle"));
+  result |= model.alloc(0, 0);
+  result |= finish(model);
+  EXPECT(result == 0 && model.next_pc(0) == 0x6000 && stack.ptr == 1 && stack.top() == 0x1010);
+  EXPECT(model.counter(kCounterOverrides) == 2 && model.itp().counter(kItpCounterOverrides) == 1);
+  EXPECT(model.itp().counter(2) == 2);
+
+  // 0x6000 ends at an indirect jump at offset 0 that the predictor sends to 0x7800
+  tables.btb[0][0x300] = put_slot(make_entry(0, 0), 0, make_slot(0, kIndirect, 0x7000));
+  const History &history = model.history(0);
+  ItpLookup lookup = itp_hash(0x6000, 0, history.folds, history.path, true);
+  itp_tables[3][lookup.index[3]] = itp_entry(0x3C00, lookup.tag[3], 0, 2, false);
+  FetchEvent final_block = taken_fetch(0, 0x1000, 6, kIndirectCall, 0x6000);
+  final_block.slot_valid = 3;
+  final_block.slot_offset = 2 | (6 << 4);
+  final_block.slot_type = kCond | (kIndirectCall << 3);
+  final_block.slot_taken = 2;
+  start_cycle(model, cycle++);
+  result |= model.fetch(final_block);
+  result |= model.grant(0, 0x6000);
+  result |= finish(model);
+  start_cycle(model, cycle++);
+  result |= finish(model);
+  start_cycle(model, cycle++);
+  FlushEvent flush;
+  flush.record = FlushRecord{true, kMispredict, 6, kIndirectCall, false, true, 0x8000};
+  Model no_flush = model;
+  result |= model.flush(flush);
+  result |= finish(model);
+  EXPECT(result == 0);
+
+  // Without the flush the indirect override would act
+  EXPECT(finish(no_flush) == 0);
+  start_cycle(no_flush, cycle);
+  EXPECT(no_flush.ind_override_expected(tid) && no_flush.alloc_expected().target == 0x7800);
+
+  // With it the block is killed: no override, no allocation, the flush's PC
+  start_cycle(model, cycle++);
+  EXPECT(!model.ind_override_expected(tid) && !model.alloc_expected().valid && !model.itp_expected().record);
+  Model late = model;
+  EXPECT(late.itp_ind_override(true, 0) != 0 && contains(late.last_mismatch, "indirect override expected=none"));
+  Model stray = model;
+  EXPECT(stray.itp_alloc(0, 1, true, true, 0x7800) != 0 && contains(stray.last_mismatch, "expected=no allocation"));
+  result |= finish(model);
+  EXPECT(result == 0 && model.next_pc(0) == 0x8000 && model.counter(kCounterOverrides) == 2);
+  EXPECT(model.itp().counter(kItpCounterOverrides) == 1);
+}
+
+// An indirect call 9 MB away from its site, in a loop with its return and a jump
+// back. Only the path history changes the predictor's index, and it settles from
+// the third pass on: allocations go to T2 (lfsr[0] set), T1 and T2, and the third
+// one provides from the fourth pass on. The BTB alone keeps a far slot and
+// mispredicts every pass. Every return misses, because its target is out of reach.
+void test_baseline_indirect(const std::string &directory) {
+  std::string name = directory + "/tiny_indirect";
+  {
+    std::ofstream trace(name + ".btr");
+    trace << "# hand-written far indirect call\nstart 10000\n";
+    for (int pass = 0; pass < 6; pass++) trace << "10000 5 0 1 900000 1\n900000 3 0 1 10004 1\n10004 1 0 1 10000 1\n";
+    trace << "end 10000 1\n";
+    std::ofstream image(name + ".img");
+    image << "// hand-written loop\n// base 10000\n// halfwords 16\n";
+    for (int word = 0; word < 8; word++) image << "0013\n0000\n";
+  }
+
+  Trace trace;
+  Image image;
+  std::string error;
+  bool read = read_trace(name + ".btr", trace, error) && read_image(name + ".img", image, error);
+  EXPECT(read);
+  if (!read) return;
+  BaselineResult with, without;
+  EXPECT(run_baseline(trace, image, with, error) && run_baseline(trace, image, without, error, false));
+  EXPECT(with.instructions == 19 && with.indirect == 6 && with.indirect_mispredicted == 3 && with.indirect_used == 3);
+  EXPECT(without.indirect == 6 && without.indirect_mispredicted == 6 && without.indirect_used == 0);
+  EXPECT(with.returns == 6 && with.returns_mispredicted == 6 && with.stats.mispredicted == 0);
+  EXPECT(with.indirect_mpki() > 157.89 && with.indirect_mpki() < 157.90);
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -2106,9 +3213,24 @@ int main(int argc, char **argv) {
       {"model_aging", test_model_aging},
       {"model_port_priority", test_model_port_priority},
       {"model_write_wait", test_model_write_wait},
+      {"far_slots", test_far_slots},
+      {"itp_outcome", test_itp_outcome},
+      {"itp_hashes", test_itp_hashes},
+      {"itp_choice", test_itp_choice},
+      {"itp_provider_update", test_itp_provider_update},
+      {"itp_allocate", test_itp_allocate},
+      {"itp_recent", test_itp_recent},
+      {"itp_init_gate", test_itp_init_gate},
+      {"itp_pipeline", test_itp_pipeline},
+      {"itp_buffer_drop", test_itp_buffer_drop},
+      {"itp_aging_records", test_itp_aging_records},
+      {"model_itp_sweep", test_model_itp_sweep},
+      {"model_indirect_override", test_model_indirect_override},
+      {"model_tage_and_indirect", test_model_tage_and_indirect},
       {"dpi", test_dpi},
       {"baseline", [&directory] { test_baseline(directory); }},
       {"baseline_thrash", [&directory] { test_baseline_thrash(directory); }},
+      {"baseline_indirect", [&directory] { test_baseline_indirect(directory); }},
   };
 
   int passed = 0;
