@@ -869,10 +869,11 @@ int Model::end_cycle() {
     result |= mismatch(thread_name("override", override_tid_), "override", "none");
   }
 
-  // Exports to an attached predictor
+  // Exports to an attached predictor, whose override monitor is reported every cycle
   if (itp_attached_) {
-    if (ind_override_due_ && !ind_override_seen_) {
-      result |= mismatch("indirect override", thread_name("override", ind_override_tid_), "none");
+    if (!ind_override_seen_) {
+      result |= mismatch("indirect override", ind_override_due_ ? thread_name("override", ind_override_tid_) : "a call",
+                         "none");
     }
     if (alloc_export_.valid && !alloc_export_seen_) {
       result |= mismatch(thread_name("itp alloc", alloc_export_.tid), "handle " + dec(alloc_export_.handle), "none");
@@ -998,9 +999,10 @@ int Model::end_cycle() {
   // Predictor events that did not come
   if (itp_attached_) {
     const ItpCycle &expected = itp_.cycle();
-    if (expected.lookup_valid && !itp_lookup_seen_) result |= mismatch("itp lookup", "valid", "none");
-    if (expected.port.hit && !itp_predict_seen_) {
-      result |= mismatch("itp predict", "hit " + hex(itp_pc(expected.port.target)), "none");
+    if (!itp_lookup_seen_) result |= mismatch("itp lookup", expected.lookup_valid ? "valid" : "a call", "none");
+    if (!itp_predict_seen_) {
+      result |= mismatch("itp predict", expected.port.hit ? "hit " + hex(itp_pc(expected.port.target)) : "a call",
+                         "none");
     }
     if (expected.record && !itp_record_seen_) {
       result |= mismatch("itp record", "handle " + dec(expected.record_handle), "none");

@@ -81,10 +81,11 @@ int hcm_end_cycle(void);
 //   hcm_itp_packet        cycles with mon_pkt_enqueue or mon_pkt_drop
 //   hcm_itp_write         once per table written: 64-bit data and mask, source 0 write
 //                         buffer, 1 aging sweep, 2 initialization sweep
-// An event the model expects and does not get by hcm_end_cycle is a mismatch there:
-// a valid lookup, a prediction with a hit, an indirect override, an allocation,
-// record, retire, outcome, packet decision or table write. The initialization
-// sweep writes row r of every table in the cycle of the BPU's sweep row r.
+// With the predictor attached, hcm_end_cycle reports a mismatch for a cycle
+// without hcm_itp_lookup, hcm_itp_predict or hcm_itp_ind_override, and for an
+// expected allocation, record, retire, outcome, packet decision or table write
+// that did not come. The initialization sweep writes row r of every table in
+// the cycle of the BPU's sweep row r.
 int hcm_itp_ctrl_write(int ctrl);
 int hcm_itp_age_period(int period);
 int hcm_itp_lookup(int valid, const svBitVecVal *rows, const svBitVecVal *tags);

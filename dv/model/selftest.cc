@@ -61,6 +61,10 @@ void sweep(Model &model, int64_t &now) {
     for (unsigned table = 1; model.itp_attached() && row < kItpRows && table <= kItpTables; table++) {
       result |= model.itp_write(table, row, 0, kItpEntryMask, kItpSourceInit);
     }
+    if (model.itp_attached()) {
+      std::array<unsigned, kItpTables> none{};
+      result |= model.itp_lookup(false, none, none) | model.itp_predict(false, 0) | model.itp_ind_override(false, 0);
+    }
     result |= model.end_cycle();
     EXPECT(result == 0);
   }
@@ -1421,16 +1425,19 @@ void test_dpi() {
     for (int table = 1; row < int(kItpRows) && table <= int(kItpTables); table++) {
       result |= hcm_itp_write(table, row, zero, itp_full, kItpSourceInit);
     }
+    result |= hcm_itp_lookup(0, zero, zero) | hcm_itp_predict(0, 0) | hcm_itp_ind_override(0, 0);
     result |= hcm_end_cycle();
   }
   EXPECT(result == 0);
 
+  // The predictor's lookup, output and override monitor of a cycle with none of them
+  auto itp_quiet = [&zero] { return hcm_itp_lookup(0, zero, zero) | hcm_itp_predict(0, 0) | hcm_itp_ind_override(0, 0); };
   EXPECT(hcm_cycle(now++) == 0);
   EXPECT(hcm_flush(2, kRestart, 0, 0, 0, 0, 0, 0x2000) == 0);
   EXPECT(hcm_retire(2, 5, 1) == 0 && hcm_status_errors() == int(kErrHandle));
-  EXPECT(hcm_end_cycle() == 0);
-  EXPECT(hcm_cycle(now++) == 0 && hcm_end_cycle() == 0);
-  EXPECT(hcm_cycle(now++) == 0 && hcm_grant(2, 0x2000) == 0 && hcm_end_cycle() == 0);
+  EXPECT(itp_quiet() == 0 && hcm_end_cycle() == 0);
+  EXPECT(hcm_cycle(now++) == 0 && itp_quiet() == 0 && hcm_end_cycle() == 0);
+  EXPECT(hcm_cycle(now++) == 0 && hcm_grant(2, 0x2000) == 0 && itp_quiet() == 0 && hcm_end_cycle() == 0);
   EXPECT(hcm_counter(kCounterProtoErr) == 1 && hcm_clear_errors(kErrHandle) == 0);
   EXPECT(hcm_status_errors() == 0);
 
@@ -1448,11 +1455,11 @@ void test_dpi() {
   for (unsigned bit = 0; bit < 60; bit++) {
     if ((0x100u >> (bit % 12)) & 1) itp_tags[bit / 32] |= 1u << (bit % 32);
   }
-  EXPECT(hcm_itp_lookup(1, itp_rows, itp_tags) == 0 && hcm_itp_predict(0, 0) == 0);
+  EXPECT(hcm_itp_lookup(1, itp_rows, itp_tags) == 0 && hcm_itp_predict(0, 0) == 0 && hcm_itp_ind_override(0, 0) == 0);
   EXPECT(hcm_usealt(2) == kUseAltReset && hcm_end_cycle() == 0);
 
   // The block's record, all 274 bits through the DPI vector
-  EXPECT(hcm_cycle(now++) == 0 && hcm_end_cycle() == 0);
+  EXPECT(hcm_cycle(now++) == 0 && itp_quiet() == 0 && hcm_end_cycle() == 0);
   ItpRecord record;
   record.enabled = true;
   record.tag.fill(0x100);
@@ -1461,7 +1468,7 @@ void test_dpi() {
   svBitVecVal bits[kItpRecordWords];
   for (unsigned word = 0; word < kItpRecordWords; word++) bits[word] = words[word];
   EXPECT(hcm_cycle(now++) == 0 && hcm_alloc(2, 0) == 0 && hcm_itp_alloc(2, 0, 0, 0, 0x2020) == 0);
-  EXPECT(hcm_itp_record(0, 1, bits) == 0 && hcm_itp_predict(0, 0) == 0 && hcm_end_cycle() == 0);
+  EXPECT(hcm_itp_record(0, 1, bits) == 0 && itp_quiet() == 0 && hcm_end_cycle() == 0);
   EXPECT(hcm_itp_lfsr() == kItpLfsrSeed && hcm_itp_counter(17) == -1 && hcm_itp_counter(kItpCounterNoRecord) == 0);
   EXPECT(hcm_itp_provider_count(0) == 0 && hcm_counter(kCounterOverrides) == 0);
 }
@@ -2850,6 +2857,7 @@ void test_model_itp_sweep() {
          contains(model.last_mismatch, "itp write T4 expected=none"));
   EXPECT(model.itp_packet(true, false) != 0 && contains(model.last_mismatch, "itp packet expected=none seen=enqueue"));
   EXPECT(model.itp_predict(false, 0) == 0 && model.itp_lfsr() == kItpLfsrSeed);
+  EXPECT(model.end_cycle() != 0 && contains(model.last_mismatch, "itp lookup expected=a call seen=none"));
 
   // Detached, the predictor's own events are refused and the port must show no hit
   Model alone;
@@ -2905,6 +2913,7 @@ void test_model_indirect_override() {
   EXPECT(wrong_tag.itp_lookup(true, itp_same(0x80), itp_same(0x81)) != 0 &&
          contains(wrong_tag.last_mismatch, "itp lookup T1 tag expected=0x80 seen=0x81"));
   Model no_lookup = model;
+  EXPECT(no_lookup.itp_predict(false, 0) == 0 && no_lookup.itp_ind_override(false, 0) == 0);
   EXPECT(no_lookup.end_cycle() != 0 && contains(no_lookup.last_mismatch, "itp lookup expected=valid seen=none"));
   result |= model.grant(0, 0x1020);
   result |= finish(model);
