@@ -107,7 +107,8 @@ TEST_SCRIPTS = dv/run_tests.sh \
                dv/unit/ghr/run.sh \
                dv/unit/ftq/run.sh \
                dv/unit/upd/run.sh \
-               dv/unit/updt/run.sh
+               dv/unit/updt/run.sh \
+               dv/unit/itpupd/run.sh
 
 test:
 	$(call require,verilator)
