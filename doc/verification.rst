@@ -326,6 +326,156 @@ the two mutant rows that name it, M036 (an entry counts as free when its
 ``u`` is 3) fails all 17 runs, and M037 passes them and is proved
 equivalent (``python3 scripts/mutants.py run --id M036,M037``).
 
+hc_itp_upd testbench
+~~~~~~~~~~~~~~~~~~~~
+
+The training unit of the indirect-target predictor has a testbench of its
+own (``dv/unit/itpupd/tb_hc_itp_upd.sv``), because the top level reaches
+a buffer drop, a port meeting or a swept recent record only by chance.
+It drives the t3 record, the outcome and the aging controls directly and
+compares every output in every cycle with a cycle model of the unit
+(``dv/unit/itpupd/itp_upd_ref.cc``, called through DPI-C). The model was
+written from the indirect-target predictor specification (Training, Write
+buffer, Write port, Aging, Initialization sweep and Reset). It keeps the
+recent-write records, the t4 packet, the buffer as a queue of packets with
+their pending writes, the priority bits, the aging count and row pointers,
+the initialization row and the LFSR. It checks the enable, row, data, mask
+and source of all five write ports, ``init_busy``, ``age_busy``,
+``lfsr``, the t3 statistics and the t4 enqueue and drop.
+
+Note that the testbench and its model were written by the unit's designer,
+not by a separate verifier, so a misreading of the specification that both
+share would pass the comparison. The directed tests therefore also state
+each expected write, from the rule, in the test itself. The bound checker
+``hc_chk_itp_upd`` (``dv/checkers/hc_chk_itp_upd.sv``) asserts that a
+buffered write and an aging row each wait at most one cycle, that the
+oldest packet leaves within two write cycles, that a drop happens only
+with four packets held, and the sweep and LFSR rules. Idle inputs carry new
+random values in every cycle, and flops without a reset start from random
+values (``--x-initial unique`` and ``+verilator+rand+reset+2``).
+
+The model takes these readings where the specification does not spell
+the order out:
+
+* A training in t3 reads the recent-write records as they were at the
+  start of the cycle, so it still sees a ``u`` bit that an aging write
+  clears in that cycle.
+* The aging count reaches the period when it is at or above
+  ``2^AGE_PERIOD``, so lowering ``AGE_PERIOD`` below the count starts a
+  sweep at the next counted training.
+* Every training with ``ind`` set counts toward aging, whatever its record.
+* A training needs both the t3 valid and the outcome valid.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cases
+   * - ``provider``
+     - Confidence up with ``u`` set, saturated with nothing to write,
+       saturated with ``u`` set, down with ``u`` cleared by a right
+       alternate, target replaced at 0 with ``u`` kept, provider and
+       alternate both right, a provider target of zero, EN clear, ``ind``
+       clear, no record and no outcome valid, with their statistics
+   * - ``alloc``
+     - Lowest or second-lowest of five free tables on four LFSR values,
+       two candidates with a gap, one candidate with ``lfsr[0]`` clear and
+       set, no candidate (the LFSR still steps), provider update and
+       allocation in one packet, a T5 provider, a right provider whose
+       confidence choice was wrong
+   * - ``recent``
+     - A stale record one cycle behind an allocation of its row, the
+       newest of three writes to one row, the row pushed out by four
+       newer writes, a recent ``u`` that removes a candidate, a recent
+       entry of another thread or tag that stops the provider update
+   * - ``sweep_clear``
+     - An aging write that clears ``u`` in a held record while a write to
+       another row of the table is pushed, and one that meets a push to
+       its own row, whose new record keeps ``u``
+   * - ``arbitration``
+     - Twelve packets meeting the sweep on T2 and T3, the winner checked
+       against a priority bit kept by the test, every write of a packet
+       that won one port and lost the other
+   * - ``full``
+     - One allocation per cycle during a sweep, drops with four packets
+       held, the buffered writes in enqueue order, the recent record of a
+       dropped packet
+   * - ``init``
+     - 512 cycles of all-zero writes to every row of the five tables,
+       aging triggers inside the sweep ignored, a reset in the middle of
+       an aging sweep and a training in the first cycle after it
+   * - ``aging``
+     - Start in the cycle after the count reaches ``2^AGE_PERIOD``,
+       trainings without ``ind`` or with ``AGE_EN`` clear not counted, a
+       trigger during a sweep ignored with the count restarted, ``AGE_EN``
+       cleared in mid-sweep, 512 cycles and rows 0 to 511 without
+       contention, ``AGE_PERIOD`` lowered below the count
+   * - ``random``
+     - Seeds 1 to 8, 20,000 cycles each after the initialization sweep
+
+The random runs draw six rows per table, three tags and five targets, so
+most trainings find a recent record. Every 500 cycles they may flip
+``AGE_EN``, draw ``AGE_PERIOD`` from 0 to 3 and start a burst of one
+trained block per cycle. A burst sets ``AGE_EN`` and an ``AGE_PERIOD`` of
+0, so it fills the buffer while a sweep takes half of each port. Even
+seeds also reset the unit in mid-traffic, at least once halfway. Records come with random
+providers, alternates, counters and ``u`` bits, and 3% of them are random
+bits throughout. A random run fails when one of 22 model events (among
+them each allocation outcome, a recent base, a swept record, a drop, each
+side winning a port meeting, the start and end of a sweep and a two-write
+packet) was never reached, or on an even seed without a reset.
+
+``dv/unit/itpupd/run.sh`` builds once and runs the eight directed tests and
+eight seeds. All 16 runs passed on this tree, in about a minute of wall
+time and 76 s of CPU time on the shared machine, most of it in the build. The log
+is not kept.
+
+We ran the testbench against copies of the unit with one line changed.
+In a first round, three of the changes failed only random runs, and the
+directed cases in ``sweep_clear``, ``arbitration`` and ``provider`` that
+catch them were added. With the testbench as it is now, every change
+fails at least one directed test and random seeds 1 and 2 at 10,000
+cycles, except where the table says otherwise. The directed results come
+from a run before the last change to the random stimulus (bursts set the
+aging controls), which left the directed tests as they are.
+
+=============================================================  ==============================================
+Change to the unit copy                                        Failing runs
+=============================================================  ==============================================
+``lfsr[0]`` choice inverted                                    ``alloc``, ``init``, random
+Confidence steps past 3                                        ``provider``, random
+``u`` cleared whenever the provider is wrong                   ``provider``, ``alloc``, ``arbitration``, random
+Thread left out of the provider check                          ``recent``, random
+Allocation also when the provider held the target              ``alloc``, random
+Recent records never used                                      ``recent``, ``sweep_clear``, ``full``, random
+Allocation attempted above a T5 provider                       ``alloc``, random
+Saturated provider written only on a wrong target              ``provider``, random
+Oldest record of the row chosen                                ``recent``, ``sweep_clear``, random
+Aging clears no record                                         ``sweep_clear``, random
+Held records not cleared in a cycle with a push                ``sweep_clear``, random seed 1
+Buffer full at three packets                                   ``full``, random
+Priority bit never flips                                       ``arbitration``, ``full``, random
+Priority bit read inverted                                     ``sweep_clear``, ``arbitration``, ``full``,
+                                                               random
+Packet leaves when any of its writes goes                      ``arbitration``, random
+Trigger during a sweep restarts the sweep                      ``aging``, random
+Trigger during a sweep keeps the count                         ``aging``, random
+Period reached only above ``2^AGE_PERIOD``                     ``sweep_clear``, ``arbitration``, ``full``,
+                                                               ``init``, ``aging``, random
+Initialization sweep one row short                             every run
+Aging mask on bit 62                                           ``sweep_clear``, ``arbitration``, ``full``,
+                                                               ``init``, ``aging``, random
+LFSR steps on every training                                   every run
+``NO_RECORD`` counted without the outcome valid                ``provider``, random
+Every training counted toward aging                            ``aging``, random
+=============================================================  ==============================================
+
+The unit is not yet in ``rtl/hc_bpu.f`` or under a top level, so make lint
+and make elab do not reach it. It was linted on its own with the flags of
+make lint (Verilator ``-Wall`` with ``lint/verilator.vlt``, with and
+without ``SYNTHESIS``, and slang) and read by Yosys with the checks of make
+elab, all without a warning.
+
 Tests
 -----
 
