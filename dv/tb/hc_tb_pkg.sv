@@ -37,6 +37,25 @@ package hc_tb_pkg;
   import "DPI-C" function longint hcm_usealt(input int tid);
   import "DPI-C" function longint hcm_provider_count(input int table_number);
 
+  // Indirect-target predictor
+  import "DPI-C" function int hcm_itp_ctrl_write(input int ctrl);
+  import "DPI-C" function int hcm_itp_age_period(input int period);
+  import "DPI-C" function int hcm_itp_lookup(input int valid, input bit [44:0] rows, input bit [59:0] tags);
+  import "DPI-C" function int hcm_itp_predict(input int hit, input longint target);
+  import "DPI-C" function int hcm_itp_ind_override(input int valid, input int tid);
+  import "DPI-C" function int hcm_itp_alloc(input int tid, input int handle, input int ind, input int ovr,
+                                            input longint target);
+  import "DPI-C" function int hcm_itp_record(input int handle, input int valid, input bit [273:0] data);
+  import "DPI-C" function int hcm_itp_retire(input int tid, input int handle);
+  import "DPI-C" function int hcm_itp_outcome(input int ind, input int misp, input longint target);
+  import "DPI-C" function int hcm_itp_packet(input int enqueued, input int dropped);
+  import "DPI-C" function int hcm_itp_write(input int table_number, input int row, input bit [63:0] data,
+                                            input bit [63:0] mask, input int source);
+  import "DPI-C" function longint hcm_itp_counter(input int index);
+  import "DPI-C" function int hcm_itp_lfsr();
+  import "DPI-C" function longint hcm_itp_provider_count(input int table_number);
+  import "DPI-C" function int hcm_itp_enable(input int on);
+
   localparam longint unsigned ImageBase = 64'h10000;
   localparam int NoBranch = -1;
   localparam int KindMispredict = 0;
@@ -48,11 +67,16 @@ package hc_tb_pkg;
   localparam int PathBeyond = 2;
   localparam int TypeCall = 2;
   localparam int TypeReturn = 3;
+  localparam int TypeIndirectJump = 4;
   localparam int TypeIndirectCall = 5;
   localparam int RasDepth = 16;
 
   function automatic bit is_call(int kind);
     return kind == TypeCall || kind == TypeIndirectCall;
+  endfunction
+
+  function automatic bit is_indirect(int kind);
+    return kind == TypeIndirectJump || kind == TypeIndirectCall;
   endfunction
 
   // xorshift64, seeded from +seed
@@ -97,7 +121,8 @@ package hc_tb_pkg;
     int              count;
   } record_t;
 
-  // Workload image and committed branch trace of one workload
+  // Workload image and committed branch trace of one workload. The image holds one or more
+  // segments, each a base address and a run of halfwords in image[].
   class Workload;
     string           name;
     bit [15:0]       image[$];
@@ -105,7 +130,8 @@ package hc_tb_pkg;
     longint unsigned start_pc;
     longint unsigned end_pc;
     int              end_count;
-    longint unsigned image_base = ImageBase;
+    longint unsigned segment_base[$];
+    int              segment_first[$];
 
     // Call depth after each trace line, and for each return whether a call 16 levels deeper
     // overwrote its stack entry before it ran
@@ -157,8 +183,17 @@ package hc_tb_pkg;
       fd = $fopen({base, ".img"}, "r");
       if (fd == 0) return {"cannot open ", base, ".img"};
       while ($fgets(line, fd) > 0) begin
+        if ($sscanf(line, "// base %h", pc) == 1) begin
+          segment_base.push_back(pc);
+          segment_first.push_back(image.size());
+          continue;
+        end
         if (line.len() < 4 || line.substr(0, 1) == "//") continue;
         if ($sscanf(line, "%h", halfword) != 1) continue;
+        if (segment_base.size() == 0) begin
+          segment_base.push_back(ImageBase);
+          segment_first.push_back(0);
+        end
         image.push_back(halfword);
       end
       $fclose(fd);
@@ -188,7 +223,7 @@ package hc_tb_pkg;
     endfunction
 
     function void relocate(longint unsigned offset);
-      image_base += offset;
+      foreach (segment_base[i]) segment_base[i] += offset;
       start_pc += offset;
       end_pc += offset;
       foreach (trace[i]) begin
@@ -200,11 +235,16 @@ package hc_tb_pkg;
     function bit [15:0] halfword_at(longint unsigned pc);
       longint unsigned index;
       longint unsigned size;
-      size = image.size();
-      if (pc < image_base) return 16'h0001;
-      index = (pc - image_base) >> 1;
-      if (index >= size) return 16'h0001;
-      return image[index];
+      int              position;
+      for (int i = 0; i < segment_base.size(); i++) begin
+        size = (i + 1 < segment_first.size() ? segment_first[i+1] : image.size()) - segment_first[i];
+        if (pc < segment_base[i]) continue;
+        index = (pc - segment_base[i]) >> 1;
+        if (index >= size) continue;
+        position = segment_first[i] + int'(index);
+        return image[position];
+      end
+      return 16'h0001;
     endfunction
 
     // Length and branch type of the instruction at pc (NoBranch for anything else)
@@ -287,6 +327,10 @@ package hc_tb_pkg;
 
     int              kept_limit = 16;
     bit              has_stop;
+
+    // Indirect-target predictor override at the block's allocation, RAS_EN at its grant
+    bit              ind_override;
+    bit              ras_en;
     int              pending_resolves;
     bit [15:0]       resolved_offsets;
     longint          retire_after;
@@ -403,6 +447,9 @@ package hc_tb_pkg;
     longint          overflow_returns;
     longint          overflow_mispredicted;
 
+    // For each open call on the correct path: its block had an indirect override
+    bit              call_overridden[$];
+
     function new(int tid);
       this.tid = tid;
     endfunction
@@ -456,6 +503,8 @@ package hc_tb_pkg;
     int retire_permille = 1000;
     int outside_permille = 0;
     int restart_retires = 0;
+    int retire_gate = 0;
+    int retire_open = 0;
   endclass
 
   // Correct path, wrong path, resolves, flushes and retires of all threads
@@ -490,6 +539,9 @@ package hc_tb_pkg;
     Block       repeat_block;
     longint     outside_flushes;
     longint     restart_retires;
+    longint     forced_replays;
+    longint     ind_call_returns;
+    longint     ind_call_returns_wrong;
 
     function new(Rng rng, Knobs knobs);
       this.rng = rng;
@@ -505,6 +557,7 @@ package hc_tb_pkg;
       pending.delete();
       foreach (threads[t]) begin
         if (threads[t].workload != null) threads[t].rewind_to_start();
+        threads[t].call_overridden.delete();
         threads[t].restart_due = threads[t].enabled;
         threads[t].started = 0;
         threads[t].finished = 0;
@@ -727,6 +780,7 @@ package hc_tb_pkg;
       if (kind == KindRestart) begin
         foreach (thread.blocks[i]) forget_block(thread.blocks[i]);
         thread.rewind_to_start();
+        thread.call_overridden.delete();
         thread.started = 1;
         thread.restart_due = 0;
         thread.finished = 0;
@@ -826,6 +880,28 @@ package hc_tb_pkg;
         flush = '{1, thread.tid, KindNotBranch, block.handle, block.div_offset, rng.below(8),
                   rng.below(2), rng.below(2), block.div_pc, 0};
       apply_flush(thread, block, block.div_kind, block.div_offset, now);
+      return flush;
+    endfunction
+
+    // Replay of a thread's youngest correct-path block at its last kept instruction, so that the
+    // flush reaches the thread's blocks in the pipeline and discards nothing in the queue
+    function flush_t force_replay(int tid, longint now);
+      flush_t     flush;
+      ThreadState thread = threads[tid];
+      Block       block;
+      int         which = -1;
+      flush.valid = 0;
+      if (repeat_block != null || !thread.started || thread.finished || thread.restart_due) return flush;
+      for (int i = thread.blocks.size() - 1; i >= 0 && block == null; i--)
+        if (thread.blocks[i].path == PathCorrect && thread.blocks[i].instrs.size() > 0)
+          block = thread.blocks[i];
+      if (block == null) return flush;
+      foreach (block.instrs[i]) if (block.instrs[i].offset < block.kept_limit) which = i;
+      if (which < 0) return flush;
+      flush = '{1, tid, KindReplay, block.handle, block.instrs[which].offset, rng.below(8), rng.below(2),
+                rng.below(2), block.instrs[which].pc, 0};
+      apply_flush(thread, block, KindReplay, block.instrs[which].offset, now);
+      forced_replays++;
       return flush;
     endfunction
 
@@ -934,11 +1010,30 @@ package hc_tb_pkg;
     function void count_returns(ThreadState thread, Block block);
       Block previous = thread.last_retired;
       bit   missed;
+      bit   overridden;
       foreach (block.instrs[i]) begin
-        if (block.instrs[i].offset >= block.kept_limit || block.instrs[i].kind != TypeReturn)
-          continue;
+        if (block.instrs[i].offset >= block.kept_limit) continue;
+        if (is_call(block.instrs[i].kind)) begin
+          thread.call_overridden.push_back(block.ind_override && block.taken &&
+                                           block.end_offset == block.instrs[i].offset &&
+                                           block.instrs[i].kind == TypeIndirectCall);
+          if (thread.call_overridden.size() > 64) void'(thread.call_overridden.pop_front());
+        end
+        if (block.instrs[i].kind != TypeReturn) continue;
         missed = block.diverged && block.div_kind == KindMispredict &&
                  block.div_offset == block.instrs[i].offset;
+
+        // A return after a call that the indirect-target predictor overrode, within the stack's depth
+        overridden = thread.call_overridden.size() > 0 ? thread.call_overridden.pop_back() : 0;
+        if (overridden && block.ras_en && !thread.workload.overflowed[block.instrs[i].pos_before]) begin
+          ind_call_returns++;
+          if (missed && block.taken_type() == TypeReturn && block.end_offset == block.instrs[i].offset) begin
+            ind_call_returns_wrong++;
+            note_failure($sformatf(
+                "thread %0d return at %h after an overridden indirect call predicted %h, went to %h",
+                thread.tid, block.instrs[i].pc, block.next_pc, block.div_pc));
+          end
+        end
         thread.returns_executed++;
         if (missed) thread.returns_mispredicted++;
         if (missed && block.taken_type() == TypeReturn && block.end_offset == block.instrs[i].offset) begin
@@ -975,6 +1070,8 @@ package hc_tb_pkg;
       Block block;
       port.valid = 0;
       if (!rng.chance(knobs.retire_permille)) return port;
+      if (knobs.retire_gate > 0 && now % (knobs.retire_gate + knobs.retire_open) < knobs.retire_gate)
+        return port;
       for (int i = 0; i < 4; i++) begin
         thread = threads[(first + i) % 4];
         if (!thread.started || thread.finished || thread.idle || thread.blocks.size() == 0)

@@ -69,6 +69,44 @@ module tb_top;
   wire         apb_pready;
   wire         apb_pslverr;
 
+  // Indirect-target predictor port group and the predictor's own APB port
+  wire          itp_ready;
+  wire          itp_lk_valid;
+  wire  [  1:0] itp_lk_tid;
+  wire  [ 47:1] itp_lk_pc;
+  wire  [237:0] itp_lk_fold;
+  wire  [ 15:0] itp_lk_path;
+  wire          itp_hit;
+  wire  [ 47:1] itp_target;
+  wire          itp_al_valid;
+  wire  [  1:0] itp_al_tid;
+  wire  [  5:0] itp_al_handle;
+  wire          itp_al_ind;
+  wire          itp_al_ovr;
+  wire  [ 47:1] itp_al_target;
+  wire          itp_rt_valid;
+  wire  [  1:0] itp_rt_tid;
+  wire  [  5:0] itp_rt_handle;
+  wire          itp_oc_valid;
+  wire          itp_oc_ind;
+  wire          itp_oc_misp;
+  wire  [ 47:1] itp_oc_target;
+  logic         itp_apb_psel = 0;
+  logic         itp_apb_penable = 0;
+  logic         itp_apb_pwrite = 0;
+  logic [ 11:0] itp_apb_paddr = 0;
+  logic [ 31:0] itp_apb_pwdata = 0;
+  logic [  3:0] itp_apb_pstrb = 0;
+  logic [  2:0] itp_apb_pprot = 0;
+  wire  [ 31:0] itp_apb_prdata;
+  wire          itp_apb_pready;
+  wire          itp_apb_pslverr;
+
+  // +no_itp holds the prediction inputs of the BPU low, with the predictor still attached
+  bit           itp_off;
+  wire          bpu_itp_hit = itp_hit && !itp_off;
+  wire  [ 47:1] bpu_itp_target = itp_off ? 47'b0 : itp_target;
+
   hc_bpu_top u_bpu (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -116,7 +154,63 @@ module tb_top;
       .apb_pprot     (apb_pprot),
       .apb_prdata    (apb_prdata),
       .apb_pready    (apb_pready),
-      .apb_pslverr   (apb_pslverr)
+      .apb_pslverr   (apb_pslverr),
+      .itp_lk_valid  (itp_lk_valid),
+      .itp_lk_tid    (itp_lk_tid),
+      .itp_lk_pc     (itp_lk_pc),
+      .itp_lk_fold   (itp_lk_fold),
+      .itp_lk_path   (itp_lk_path),
+      .itp_hit       (bpu_itp_hit),
+      .itp_target    (bpu_itp_target),
+      .itp_al_valid  (itp_al_valid),
+      .itp_al_tid    (itp_al_tid),
+      .itp_al_handle (itp_al_handle),
+      .itp_al_ind    (itp_al_ind),
+      .itp_al_ovr    (itp_al_ovr),
+      .itp_al_target (itp_al_target),
+      .itp_rt_valid  (itp_rt_valid),
+      .itp_rt_tid    (itp_rt_tid),
+      .itp_rt_handle (itp_rt_handle),
+      .itp_oc_valid  (itp_oc_valid),
+      .itp_oc_ind    (itp_oc_ind),
+      .itp_oc_misp   (itp_oc_misp),
+      .itp_oc_target (itp_oc_target)
+  );
+
+  hc_itp_top u_itp (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .itp_ready    (itp_ready),
+      .itp_lk_valid (itp_lk_valid),
+      .itp_lk_tid   (itp_lk_tid),
+      .itp_lk_pc    (itp_lk_pc),
+      .itp_lk_fold  (itp_lk_fold),
+      .itp_lk_path  (itp_lk_path),
+      .itp_hit      (itp_hit),
+      .itp_target   (itp_target),
+      .itp_al_valid (itp_al_valid),
+      .itp_al_tid   (itp_al_tid),
+      .itp_al_handle(itp_al_handle),
+      .itp_al_ind   (itp_al_ind),
+      .itp_al_ovr   (itp_al_ovr),
+      .itp_al_target(itp_al_target),
+      .itp_rt_valid (itp_rt_valid),
+      .itp_rt_tid   (itp_rt_tid),
+      .itp_rt_handle(itp_rt_handle),
+      .itp_oc_valid (itp_oc_valid),
+      .itp_oc_ind   (itp_oc_ind),
+      .itp_oc_misp  (itp_oc_misp),
+      .itp_oc_target(itp_oc_target),
+      .apb_psel     (itp_apb_psel),
+      .apb_penable  (itp_apb_penable),
+      .apb_pwrite   (itp_apb_pwrite),
+      .apb_paddr    (itp_apb_paddr),
+      .apb_pwdata   (itp_apb_pwdata),
+      .apb_pstrb    (itp_apb_pstrb),
+      .apb_pprot    (itp_apb_pprot),
+      .apb_prdata   (itp_apb_prdata),
+      .apb_pready   (itp_apb_pready),
+      .apb_pslverr  (itp_apb_pslverr)
   );
 
 `ifdef HC_GATES_TOP
@@ -136,6 +230,24 @@ module tb_top;
   wire [31:0] gates_apb_prdata;
   wire        gates_apb_pready;
   wire        gates_apb_pslverr;
+  wire          gates_itp_lk_valid;
+  wire  [  1:0] gates_itp_lk_tid;
+  wire  [ 47:1] gates_itp_lk_pc;
+  wire  [237:0] gates_itp_lk_fold;
+  wire  [ 15:0] gates_itp_lk_path;
+  wire          gates_itp_al_valid;
+  wire  [  1:0] gates_itp_al_tid;
+  wire  [  5:0] gates_itp_al_handle;
+  wire          gates_itp_al_ind;
+  wire          gates_itp_al_ovr;
+  wire  [ 47:1] gates_itp_al_target;
+  wire          gates_itp_rt_valid;
+  wire  [  1:0] gates_itp_rt_tid;
+  wire  [  5:0] gates_itp_rt_handle;
+  wire          gates_itp_oc_valid;
+  wire          gates_itp_oc_ind;
+  wire          gates_itp_oc_misp;
+  wire  [ 47:1] gates_itp_oc_target;
 
   hc_bpu_top_netlist u_gates (
       .clk           (clk),
@@ -184,7 +296,27 @@ module tb_top;
       .apb_pprot     (apb_pprot),
       .apb_prdata    (gates_apb_prdata),
       .apb_pready    (gates_apb_pready),
-      .apb_pslverr   (gates_apb_pslverr)
+      .apb_pslverr   (gates_apb_pslverr),
+      .itp_lk_valid  (gates_itp_lk_valid),
+      .itp_lk_tid    (gates_itp_lk_tid),
+      .itp_lk_pc     (gates_itp_lk_pc),
+      .itp_lk_fold   (gates_itp_lk_fold),
+      .itp_lk_path   (gates_itp_lk_path),
+      .itp_hit       (bpu_itp_hit),
+      .itp_target    (bpu_itp_target),
+      .itp_al_valid  (gates_itp_al_valid),
+      .itp_al_tid    (gates_itp_al_tid),
+      .itp_al_handle (gates_itp_al_handle),
+      .itp_al_ind    (gates_itp_al_ind),
+      .itp_al_ovr    (gates_itp_al_ovr),
+      .itp_al_target (gates_itp_al_target),
+      .itp_rt_valid  (gates_itp_rt_valid),
+      .itp_rt_tid    (gates_itp_rt_tid),
+      .itp_rt_handle (gates_itp_rt_handle),
+      .itp_oc_valid  (gates_itp_oc_valid),
+      .itp_oc_ind    (gates_itp_oc_ind),
+      .itp_oc_misp   (gates_itp_oc_misp),
+      .itp_oc_target (gates_itp_oc_target)
   );
 `endif
 
@@ -219,6 +351,28 @@ module tb_top;
   wire [ 15:0] mon_usealt = u_bpu.mon_usealt;
   wire         mon_grant_stall = u_bpu.mon_grant_stall;
   wire         mon_wait_blocked = u_bpu.mon_wait_blocked;
+  wire         mon_ind_override_valid = u_bpu.mon_ind_override_valid;
+
+  // Predictor observation points
+  wire         itp_mon_lookup_valid = u_itp.mon_lookup_valid;
+  wire [ 44:0] itp_mon_lookup_rows = u_itp.mon_lookup_rows;
+  wire [ 59:0] itp_mon_lookup_tags = u_itp.mon_lookup_tags;
+  wire         itp_mon_record_wr_en = u_itp.mon_record_wr_en;
+  wire [  5:0] itp_mon_record_wr_handle = u_itp.mon_record_wr_handle;
+  wire         itp_mon_record_wr_valid = u_itp.mon_record_wr_valid;
+  wire [273:0] itp_mon_record_wr_data = u_itp.mon_record_wr_data;
+  wire         itp_mon_train_valid = u_itp.mon_train_valid;
+  wire         itp_mon_train_rec_valid = u_itp.mon_train_rec_valid;
+  wire [  4:0] itp_mon_wr_en = u_itp.mon_wr_en;
+  wire [ 44:0] itp_mon_wr_row = u_itp.mon_wr_row;
+  wire [319:0] itp_mon_wr_data = u_itp.mon_wr_data;
+  wire [319:0] itp_mon_wr_mask = u_itp.mon_wr_mask;
+  wire [  9:0] itp_mon_wr_source = u_itp.mon_wr_source;
+  wire         itp_mon_pkt_enqueue = u_itp.mon_pkt_enqueue;
+  wire         itp_mon_pkt_drop = u_itp.mon_pkt_drop;
+  wire         itp_mon_init_busy = u_itp.mon_init_busy;
+  wire         itp_mon_age_busy = u_itp.mon_age_busy;
+  wire [ 15:0] itp_mon_lfsr = u_itp.mon_lfsr;
 
   // BTB contents as written at the RAM wrappers, for the return targets seen with RAS_EN clear
   typedef struct packed {
@@ -258,6 +412,7 @@ module tb_top;
   Rng     rng;
   Rng     apb_rng;
   Rng     idle_rng;
+  Rng     itp_idle_rng;
   Knobs   knobs;
   Backend backend;
   bit     traffic_on;
@@ -368,16 +523,120 @@ module tb_top;
   longint oldest_flush_buffered;
 
   // Idle port cycles whose payload differs from an idle cycle before
-  bit   [ 3:0] idle_last;
+  bit   [ 4:0] idle_last;
   logic [66:0] idle_flush_last;
   logic [64:0] idle_resolve_last;
   logic [12:0] idle_retire_last;
   logic [51:0] idle_apb_last;
+  logic [51:0] idle_itp_apb_last;
   longint idle_fresh;
 
   // Flush processing cycles without any grant while another thread was running
   longint repair_idle_cycles;
   longint counter_value[15];
+
+  // Indirect-target predictor: control and counters as software sees them. The mirror follows
+  // the counters that the ports show (IND, MISP, USED, OVERRIDES and DROPPED).
+  localparam int ItpCounters = 17;
+  bit [1:0] itp_ctrl_shadow = 2'b11;
+  bit [4:0] itp_age_period_shadow = 5'd10;
+  longint   itp_counter_adjust[ItpCounters];
+  longint   itp_counter_value[ItpCounters];
+  longint   itp_mirror[ItpCounters];
+  longint   itp_increment[ItpCounters];
+  bit       itp_apb_busy;
+  longint   itp_en_clear_cycle = -1;
+
+  // Predictor tables as written, the prediction expected from each lookup and the s1 prediction
+  // of each grant, from the BTB and bimodal contents as written
+  typedef struct packed {
+    logic        useful;
+    logic [1:0]  conf;
+    logic [1:0]  tid;
+    logic [11:0] tag;
+    logic [46:0] target;
+  } itp_entry_t;
+
+  typedef struct {
+    longint    cycle;
+    bit        valid;
+    int        tid;
+    bit        hit;
+    bit [46:0] target;
+  } itp_expect_t;
+
+  typedef struct {
+    bit        taken;
+    int        end_offset;
+    int        end_type;
+    bit        far;
+    bit        next_known;
+    bit [47:0] next_pc;
+  } s1_prediction_t;
+
+  itp_entry_t     itp_table[5][512];
+  itp_expect_t    itp_expect_ring[Ring];
+  s1_prediction_t grant_s1_ring[Ring];
+  bit [63:0]      bim_shadow[512];
+  int             flush_tid_ring[Ring];
+  bit             handle_itp_hit[64];
+  bit [47:0]      handle_itp_target[64];
+  bit             handle_ind_override[64];
+  s1_prediction_t handle_s1[64];
+  bit             rt_valid_delay[2];
+  int             rt_tid_delay[2];
+  int             rt_handle_delay;
+  bit             retire_valid_last;
+  int             retire_tid_last;
+  int             retire_handle_last;
+
+  // Predictor sweeps
+  int     itp_init_next_row[5];
+  bit     itp_sweep_running;
+  longint itp_sweep_first_cycle;
+  longint itp_sweep_last_cycle;
+  int     itp_sweep_next_row[5];
+  longint itp_sweeps_done;
+  longint itp_sweep_longest;
+
+  // Predictor corner cases
+  longint itp_row_age_cycle[5][512];
+  longint itp_row_alloc_cycle[5][512];
+  longint itp_age_meets;
+  longint itp_allocations;
+  longint itp_row_meets;
+  longint itp_age_row_meets;
+  longint itp_zero_tag_lookups;
+  longint itp_fast_reuse;
+  longint itp_far_hits;
+  longint itp_far_misses;
+  longint itp_two_slot_ends[2];
+  longint itp_end_moved;
+  longint itp_flush_override_meets;
+  longint itp_drops;
+  longint itp_en_masked;
+  longint itp_write_meets;
+  longint itp_age_busy_reads;
+  longint itp_hits_seen;
+  int     itp_forced_left;
+  longint itp_forced_last = -1000;
+
+  // Reset in mid-traffic: indirect overrides in flight, the first grantable cycle and its lookup
+  bit     ind_override_ring[Ring];
+  longint itp_reset_overrides;
+  bit     after_reset;
+  bit     sweep_seen;
+  longint first_grantable_cycle = -1;
+  longint first_grant_cycle = -1;
+  longint itp_first_lookups;
+
+  // Indirect overrides: next grant of the thread after each
+  longint ind_override_cycle[4] = '{-1, -1, -1, -1};
+  bit     ind_override_disturbed[4];
+  longint ind_override_next_grant[OverrideBins + 1];
+  longint ind_overrides_seen;
+  longint ind_overrides_late;
+  longint ind_override_killed;
 
   function automatic void fail(string message);
     $display("FAIL %s seed %0d cycle %0d: %s", test_name, seed, cycle, message);
@@ -417,6 +676,35 @@ module tb_top;
 
     if (apb_psel && apb_penable && apb_pready && !apb_pwrite)
       compare_port("apb_prdata", 64'(apb_prdata), 64'(gates_apb_prdata));
+
+    // Predictor port group, payloads while their valid is high
+    compare_port("itp_lk_valid", 64'(itp_lk_valid), 64'(gates_itp_lk_valid));
+    compare_port("itp_al_valid", 64'(itp_al_valid), 64'(gates_itp_al_valid));
+    compare_port("itp_rt_valid", 64'(itp_rt_valid), 64'(gates_itp_rt_valid));
+    compare_port("itp_oc_valid", 64'(itp_oc_valid), 64'(gates_itp_oc_valid));
+    if (itp_lk_valid) begin
+      compare_port("itp_lk_tid", 64'(itp_lk_tid), 64'(gates_itp_lk_tid));
+      compare_port("itp_lk_pc", 64'(itp_lk_pc), 64'(gates_itp_lk_pc));
+      compare_port("itp_lk_path", 64'(itp_lk_path), 64'(gates_itp_lk_path));
+      for (int i = 0; i < 238; i += 64)
+        compare_port($sformatf("itp_lk_fold[%0d+:64]", i), 64'(itp_lk_fold >> i), 64'(gates_itp_lk_fold >> i));
+    end
+    if (itp_al_valid) begin
+      compare_port("itp_al_tid", 64'(itp_al_tid), 64'(gates_itp_al_tid));
+      compare_port("itp_al_handle", 64'(itp_al_handle), 64'(gates_itp_al_handle));
+      compare_port("itp_al_ind", 64'(itp_al_ind), 64'(gates_itp_al_ind));
+      compare_port("itp_al_ovr", 64'(itp_al_ovr), 64'(gates_itp_al_ovr));
+      compare_port("itp_al_target", 64'(itp_al_target), 64'(gates_itp_al_target));
+    end
+    if (itp_rt_valid) begin
+      compare_port("itp_rt_tid", 64'(itp_rt_tid), 64'(gates_itp_rt_tid));
+      compare_port("itp_rt_handle", 64'(itp_rt_handle), 64'(gates_itp_rt_handle));
+    end
+    if (itp_oc_valid) begin
+      compare_port("itp_oc_ind", 64'(itp_oc_ind), 64'(gates_itp_oc_ind));
+      compare_port("itp_oc_misp", 64'(itp_oc_misp), 64'(gates_itp_oc_misp));
+      compare_port("itp_oc_target", 64'(itp_oc_target), 64'(gates_itp_oc_target));
+    end
   endfunction
 `endif
 
@@ -481,6 +769,8 @@ module tb_top;
     knobs.error_permille = plusarg_int("errors", knobs.error_permille);
     knobs.outside_permille = plusarg_int("outside", knobs.outside_permille);
     knobs.restart_retires = plusarg_int("restart_retires", knobs.restart_retires);
+    knobs.retire_gate = plusarg_int("retire_gate", knobs.retire_gate);
+    knobs.retire_open = plusarg_int("retire_open", knobs.retire_open);
   endfunction
 
   function automatic void reset_bench_state();
@@ -503,6 +793,30 @@ module tb_top;
       row_alloc_cycle[i][row] = -1000;
       for (int t = 0; t < 4; t++) row_read_cycle[i][row][t] = -1000;
     end
+
+    // Predictor
+    itp_ctrl_shadow = 2'b11;
+    itp_age_period_shadow = 5'd10;
+    foreach (itp_mirror[i]) begin
+      itp_mirror[i] = 0;
+      itp_counter_adjust[i] = 0;
+    end
+    foreach (itp_init_next_row[j]) itp_init_next_row[j] = 0;
+    itp_sweep_running = 0;
+    foreach (itp_row_age_cycle[j, row]) begin
+      itp_row_age_cycle[j][row] = -1000;
+      itp_row_alloc_cycle[j][row] = -1000;
+    end
+    foreach (flush_tid_ring[i]) flush_tid_ring[i] = -1;
+    rt_valid_delay = '{0, 0};
+    retire_valid_last = 0;
+    itp_en_clear_cycle = -1;
+  endfunction
+
+  // The model starts from reset, with its predictor cut off from the BPU under +no_itp
+  function automatic void model_reset();
+    check_model(hcm_reset(seed), "reset");
+    if (itp_off) check_model(hcm_itp_enable(0), "predictor disabled");
   endfunction
 
   // Drive point: fetch model and backend choices for this cycle
@@ -560,6 +874,7 @@ module tb_top;
         if (backend.repeat_block == null && knobs.outside_permille > 0 &&
             rng.chance(knobs.outside_permille))
           flush_now = backend.choose_outside_flush(cycle + 1);
+        if (!flush_now.valid && itp_forced_left > 0) flush_now = forced_override_flush(cycle + 1);
         if (!flush_now.valid) flush_now = backend.choose_flush(cycle + 1);
         flush_now_oldest = backend.flush_named_oldest;
       end
@@ -595,6 +910,7 @@ module tb_top;
         if (backend.choose_restart_retire(cycle + 1, flush_now, retire_now)) proto_errors_sent++;
       end else begin
         retire_now = backend.choose_retire(cycle + 1);
+        if (backend.failure != "") fail(backend.failure);
       end
     end
 
@@ -627,6 +943,7 @@ module tb_top;
     rt_count = retire_now.count[4:0];
     if (!idle_zero) drive_idle_payloads();
     if (!idle_zero && !apb_busy && !apb_psel) apb_idle_payload();
+    if (!idle_zero && !itp_apb_busy && !itp_apb_psel) apb_idle_payload(1);
   endfunction
 
   // Idle payloads get fresh values in every cycle, from a generator of their own so that the
@@ -658,7 +975,15 @@ module tb_top;
     end
   endfunction
 
-  function automatic void apb_idle_payload();
+  function automatic void apb_idle_payload(bit itp = 0);
+    if (itp) begin
+      itp_apb_pwrite = 1'(itp_idle_rng.next());
+      itp_apb_paddr = 12'(itp_idle_rng.next());
+      itp_apb_pwdata = 32'(itp_idle_rng.next());
+      itp_apb_pstrb = 4'(itp_idle_rng.next());
+      itp_apb_pprot = 3'(itp_idle_rng.next());
+      return;
+    end
     apb_pwrite = 1'(idle_rng.next());
     apb_paddr = 12'(idle_rng.next());
     apb_pwdata = 32'(idle_rng.next());
@@ -943,16 +1268,474 @@ module tb_top;
     logic [64:0] resolve_payload = {rs_tid, rs_handle, rs_offset, rs_type, rs_rvc, rs_taken, rs_target};
     logic [12:0] retire_payload = {rt_tid, rt_handle, rt_count};
     logic [51:0] apb_payload = {apb_pwrite, apb_paddr, apb_pwdata, apb_pstrb, apb_pprot};
-    bit   [ 3:0] idle = {!fl_valid, !rs_valid, !rt_valid, !apb_psel};
+    logic [51:0] itp_apb_payload = {itp_apb_pwrite, itp_apb_paddr, itp_apb_pwdata, itp_apb_pstrb, itp_apb_pprot};
+    bit   [ 4:0] idle = {!itp_apb_psel, !fl_valid, !rs_valid, !rt_valid, !apb_psel};
     if (idle[3] && idle_last[3] && flush_payload != idle_flush_last) idle_fresh++;
     if (idle[2] && idle_last[2] && resolve_payload != idle_resolve_last) idle_fresh++;
     if (idle[1] && idle_last[1] && retire_payload != idle_retire_last) idle_fresh++;
     if (idle[0] && idle_last[0] && apb_payload != idle_apb_last) idle_fresh++;
+    if (idle[4] && idle_last[4] && itp_apb_payload != idle_itp_apb_last) idle_fresh++;
     idle_last = idle;
     idle_flush_last = flush_payload;
     idle_resolve_last = resolve_payload;
     idle_retire_last = retire_payload;
     idle_apb_last = apb_payload;
+    idle_itp_apb_last = itp_apb_payload;
+  endfunction
+
+  // Indirect-target predictor index and tag hashes (predictor specification, Lookup)
+  function automatic void itp_hash(bit [1:0] tid, bit [47:1] pc, bit [237:0] fold, bit [15:0] path,
+                                   output bit [44:0] rows, output bit [59:0] tags);
+    bit [47:0] address = {pc, 1'b0};
+    bit [10:0] index_fold;
+    bit [11:0] tag_fold1;
+    bit [10:0] tag_fold2;
+    bit [ 8:0] rotated;
+    for (int j = 1; j <= 5; j++) begin
+      index_fold = fold[11*j+:11];
+      tag_fold1 = fold[77+12*j+:12];
+      tag_fold2 = fold[161+11*j+:11];
+      rotated = 9'((path[8:0] << j) | (path[8:0] >> (9 - j)));
+      rows[9*(j-1)+:9] = index_fold[8:0] ^ {7'b0, index_fold[10:9]} ^ address[13:5] ^ address[22:14] ^
+                         rotated ^ {tid, 7'b0};
+      tags[12*(j-1)+:12] = address[16:5] ^ address[28:17] ^ tag_fold1 ^ {tag_fold2, 1'b0};
+    end
+  endfunction
+
+  // i1: the lookup's rows and tags from the port group, and the prediction expected in i3
+  function automatic void itp_expect_lookup(bit enable);
+    itp_expect_t expected;
+    itp_entry_t  entry;
+    itp_entry_t  hits[6];
+    bit [44:0]   rows;
+    bit [59:0]   tags;
+    bit [63:0]   mask;
+    int          row;
+    int          provider = 0;
+    int          alternate = 0;
+    bit          zero_tag = 0;
+
+    expected.cycle = cycle;
+    expected.valid = itp_mon_lookup_valid;
+    expected.tid = int'(itp_lk_tid);
+    expected.hit = 0;
+    expected.target = 0;
+    if (itp_ready && itp_mon_lookup_valid != (itp_lk_valid && !itp_mon_init_busy))
+      fail($sformatf("predictor lookup valid %0d with itp_lk_valid %0d and initialization sweep %0d",
+                     itp_mon_lookup_valid, itp_lk_valid, itp_mon_init_busy));
+
+    if (itp_mon_lookup_valid) begin
+      itp_hash(itp_lk_tid, itp_lk_pc, itp_lk_fold, itp_lk_path, rows, tags);
+      if (rows != itp_mon_lookup_rows || tags != itp_mon_lookup_tags)
+        fail($sformatf("predictor lookup of %h thread %0d reads rows %h tags %h, hashes give %h and %h",
+                       {itp_lk_pc, 1'b0}, itp_lk_tid, itp_mon_lookup_rows, itp_mon_lookup_tags, rows, tags));
+      for (int j = 1; j <= 5; j++) begin
+        row = int'(rows[9*(j-1)+:9]);
+        entry = itp_table[j-1][row];
+
+        // A write to the row read in the same cycle goes ahead, and i2 takes the written entry
+        if (itp_mon_wr_en[j-1] && int'(itp_mon_wr_row[9*(j-1)+:9]) == row) begin
+          mask = itp_mon_wr_mask[64*(j-1)+:64];
+          if (itp_mon_wr_source[2*(j-1)+:2] == 2'd1) begin
+            entry = '0;
+            itp_age_row_meets++;
+          end else begin
+            entry = (entry & ~mask) | (itp_mon_wr_data[64*(j-1)+:64] & mask);
+            itp_row_meets++;
+          end
+        end
+
+        if (entry.tag == tags[12*(j-1)+:12] && entry.tid == itp_lk_tid) begin
+          if (entry.target != 0) begin
+            alternate = provider;
+            provider = j;
+            hits[j] = entry;
+          end else if (entry == '0) begin
+            zero_tag = 1;
+          end
+        end
+      end
+      if (zero_tag) itp_zero_tag_lookups++;
+      if (provider != 0 && !enable) itp_en_masked++;
+      expected.hit = provider != 0 && enable;
+      if (provider != 0)
+        expected.target = hits[provider].conf == 0 && alternate != 0 ? hits[alternate].target :
+                                                                      hits[provider].target;
+    end
+    itp_expect_ring[cycle % Ring] = expected;
+  endfunction
+
+  // i3: the predictor's output against the lookup of two cycles earlier
+  function automatic void itp_check_output();
+    itp_expect_t expected = itp_expect_ring[(cycle - 2) % Ring];
+    if (!itp_ready && itp_hit) fail("itp_hit high before itp_ready");
+    if (expected.cycle != cycle - 2) return;
+    if (itp_hit != expected.hit || (expected.hit && itp_target != expected.target))
+      fail($sformatf("predictor output hit %0d target %h, the tables as written give hit %0d target %h for the lookup of thread %0d in cycle %0d",
+                     itp_hit, {itp_target, 1'b0}, expected.hit, {expected.target, 1'b0}, expected.tid,
+                     expected.cycle));
+    if (itp_hit) itp_hits_seen++;
+  endfunction
+
+  // Table writes: sweeps in row order, allocations, and the table contents for the lookups
+  function automatic void itp_table_writes();
+    itp_entry_t old_entry;
+    itp_entry_t new_entry;
+    bit [63:0]  data;
+    bit [63:0]  mask;
+    int         row;
+    bit         done;
+    longint     length;
+
+    for (int j = 0; j < 5; j++) begin
+      if (!itp_mon_wr_en[j]) continue;
+      row = int'(itp_mon_wr_row[9*j+:9]);
+      data = itp_mon_wr_data[64*j+:64];
+      mask = itp_mon_wr_mask[64*j+:64];
+      old_entry = itp_table[j][row];
+      new_entry = (old_entry & ~mask) | (data & mask);
+      case (itp_mon_wr_source[2*j+:2])
+        2'd2: begin
+          if (!itp_mon_init_busy) fail($sformatf("predictor T%0d initialization write outside the sweep", j + 1));
+          if (row != itp_init_next_row[j] || new_entry != '0)
+            fail($sformatf("predictor T%0d initialization write to row %0d leaves %h, expected row %0d cleared",
+                           j + 1, row, new_entry, itp_init_next_row[j]));
+          itp_init_next_row[j]++;
+        end
+        2'd1: begin
+          if (!itp_mon_age_busy) fail($sformatf("predictor T%0d aging write while no sweep runs", j + 1));
+          if (data != 0 || mask != 64'h8000_0000_0000_0000)
+            fail($sformatf("predictor T%0d aging write with data %h mask %h", j + 1, data, mask));
+          if (!itp_sweep_running) begin
+            itp_sweep_running = 1;
+            itp_sweep_first_cycle = cycle;
+            foreach (itp_sweep_next_row[k]) itp_sweep_next_row[k] = 0;
+          end
+          if (row != itp_sweep_next_row[j])
+            fail($sformatf("predictor T%0d aging write to row %0d, expected row %0d", j + 1, row,
+                           itp_sweep_next_row[j]));
+          itp_sweep_next_row[j]++;
+          itp_sweep_last_cycle = cycle;
+          if (cycle - itp_row_alloc_cycle[j][row] <= MeetWindow) itp_age_meets++;
+          itp_row_age_cycle[j][row] = cycle;
+        end
+        2'd0: begin
+          if (itp_mon_init_busy) fail($sformatf("predictor T%0d buffered write during the initialization sweep", j + 1));
+          if (mask != '1) fail($sformatf("predictor T%0d buffered write with mask %h", j + 1, mask));
+          if (new_entry.conf == 0 && !new_entry.useful &&
+              (old_entry.tag != new_entry.tag || old_entry.tid != new_entry.tid || old_entry.target == 0)) begin
+            itp_allocations++;
+            itp_row_alloc_cycle[j][row] = cycle;
+            if (cycle - itp_row_age_cycle[j][row] <= MeetWindow) itp_age_meets++;
+          end
+        end
+        default: fail($sformatf("predictor T%0d write with source 3", j + 1));
+      endcase
+      itp_table[j][row] = new_entry;
+    end
+
+    // A sweep ends when every table has written row 511, within 1,024 cycles of its first write
+    if (itp_sweep_running) begin
+      done = 1;
+      foreach (itp_sweep_next_row[k]) done &= itp_sweep_next_row[k] == 512;
+      if (done) begin
+        length = itp_sweep_last_cycle - itp_sweep_first_cycle + 1;
+        if (length > 1024) fail($sformatf("predictor aging sweep took %0d cycles, bound 1,024", length));
+        if (length > itp_sweep_longest) itp_sweep_longest = length;
+        itp_sweeps_done++;
+        itp_sweep_running = 0;
+      end
+    end
+  endfunction
+
+  // Counter of a predictor register address, -1 for none
+  function automatic int itp_counter_index(bit [11:0] address);
+    int offset = int'({address[11:3], 3'b0});
+    if (offset >= 'h100 && offset < 'h180 && (offset - 'h100) % 32 < 24)
+      return 3 * ((offset - 'h100) / 32) + ((offset - 'h100) % 32) / 8;
+    if (offset >= 'h180 && offset <= 'h1A0) return 12 + (offset - 'h180) / 8;
+    return -1;
+  endfunction
+
+  function automatic bit itp_mirrored(int index);
+    return index <= 12 || index == 15;
+  endfunction
+
+  function automatic string itp_counter_name(int index);
+    string kinds[3] = '{"IND", "MISP", "USED"};
+    string totals[5] = '{"OVERRIDES", "ALLOCS", "ALLOC_FAIL", "DROPPED", "NO_RECORD"};
+    if (index < 12) return $sformatf("%s_T%0d", kinds[index % 3], index / 3);
+    return totals[index - 12];
+  endfunction
+
+  function automatic bit [11:0] itp_counter_address(int index);
+    if (index < 12) return 12'h100 + 12'(32 * (index / 3) + 8 * (index % 3));
+    return 12'h180 + 12'(8 * (index - 12));
+  endfunction
+
+  // An APB write to a predictor counter wins over that cycle's increment. The adjustment keeps
+  // the model's count comparable.
+  function automatic void itp_counter_write();
+    int        index = itp_counter_index(itp_apb_paddr);
+    longint    old_value;
+    bit [63:0] value;
+    if (index < 0) return;
+    old_value = itp_mirrored(index) ? itp_mirror[index] : hcm_itp_counter(index) + itp_counter_adjust[index];
+    value = 64'(old_value);
+    for (int b = 0; b < 4; b++)
+      if (itp_apb_pstrb[b]) value[32*itp_apb_paddr[2]+8*b+:8] = itp_apb_pwdata[8*b+:8];
+    if (itp_mirrored(index)) begin
+      if (itp_increment[index] != 0) itp_write_meets++;
+      itp_counter_adjust[index] += longint'(value) - (old_value + itp_increment[index]);
+      itp_mirror[index] = longint'(value);
+      itp_increment[index] = 0;
+    end else begin
+      itp_counter_adjust[index] += longint'(value) - old_value;
+    end
+  endfunction
+
+  // Port group: the BPU's exports against its ports and each other, and the counter increments
+  function automatic void itp_observe();
+    int tid;
+    foreach (itp_increment[i]) itp_increment[i] = 0;
+    if (itp_ready !== bpu_ready) fail($sformatf("itp_ready %0d with bpu_ready %0d", itp_ready, bpu_ready));
+    if (!itp_ready && itp_apb_pready) fail("predictor apb_pready high before itp_ready");
+
+    if (itp_al_valid != mon_alloc_valid ||
+        (itp_al_valid && (itp_al_tid != mon_alloc_tid || itp_al_handle != mon_alloc_handle)))
+      fail($sformatf("allocation export %0d/t%0d/h%0d, FTQ allocation %0d/t%0d/h%0d", itp_al_valid,
+                     itp_al_tid, itp_al_handle, mon_alloc_valid, mon_alloc_tid, mon_alloc_handle));
+    if (itp_al_valid && itp_al_ind && bpu_itp_hit && itp_al_target != bpu_itp_target)
+      fail($sformatf("block of entry %0d ends at an indirect slot with a predictor hit on %h, exports %h",
+                     itp_al_handle, {bpu_itp_target, 1'b0}, {itp_al_target, 1'b0}));
+    if (itp_al_valid && itp_al_ovr && !(itp_al_ind && bpu_itp_hit))
+      fail($sformatf("indirect override flag on entry %0d without an indirect end and a hit", itp_al_handle));
+    if (mon_ind_override_valid != (itp_al_valid && itp_al_ovr) ||
+        (mon_ind_override_valid && (!mon_override_valid || mon_override_tid != itp_al_tid)))
+      fail($sformatf("indirect override %0d/t%0d, override %0d, allocation export %0d with flag %0d",
+                     mon_ind_override_valid, mon_override_tid, mon_override_valid, itp_al_valid, itp_al_ovr));
+
+    // The retire export follows a good retire by one cycle and the outcome by two more
+    if (itp_rt_valid != retire_valid_last ||
+        (itp_rt_valid && (int'(itp_rt_tid) != retire_tid_last || int'(itp_rt_handle) != retire_handle_last)))
+      fail($sformatf("retire export %0d/t%0d/h%0d after the retire %0d/t%0d/h%0d", itp_rt_valid, itp_rt_tid,
+                     itp_rt_handle, retire_valid_last, retire_tid_last, retire_handle_last));
+    if (itp_oc_valid != rt_valid_delay[1]) fail("outcome export not two cycles after its retire export");
+    if (itp_oc_valid && !itp_oc_misp && itp_oc_target != 0) fail("outcome target without a mispredict");
+    if (itp_oc_valid && itp_oc_misp && !itp_oc_ind) fail("outcome mispredict without an indirect end");
+
+    // Counter increments of this cycle
+    if (itp_oc_valid) begin
+      tid = rt_tid_delay[1];
+      itp_increment[3*tid] += itp_oc_ind;
+      itp_increment[3*tid+1] += itp_oc_misp;
+    end
+    if (itp_al_valid && itp_al_ind && itp_hit) itp_increment[3*int'(itp_al_tid)+2]++;
+    if (itp_al_valid && itp_al_ovr) itp_increment[12]++;
+    if (itp_mon_pkt_drop) begin
+      itp_increment[15]++;
+      itp_drops++;
+    end
+    if (itp_apb_psel && itp_apb_penable && itp_apb_pready && itp_apb_pwrite && !itp_apb_pslverr)
+      itp_counter_write();
+    foreach (itp_mirror[i]) itp_mirror[i] += itp_increment[i];
+
+    // Handle h retired and allocated again in the next cycle, the earliest the FTQ allows
+    if (itp_al_valid && rt_valid_delay[0] && rt_handle_delay == int'(itp_al_handle)) itp_fast_reuse++;
+    rt_handle_delay = int'(itp_rt_handle);
+    rt_valid_delay[1] = rt_valid_delay[0];
+    rt_tid_delay[1] = rt_tid_delay[0];
+    rt_valid_delay[0] = itp_rt_valid;
+    rt_tid_delay[0] = int'(itp_rt_tid);
+    retire_valid_last = retire_now.valid && !retire_now.erroneous && bpu_ready;
+    retire_tid_last = retire_now.tid;
+    retire_handle_last = retire_now.handle;
+  endfunction
+
+  // s1 prediction of a granted block from the BTB and bimodal contents as written. A return
+  // predicted from the stack has no known next PC here.
+  function automatic s1_prediction_t s1_predict(int tid, bit [47:0] pc, lookup_t lookup);
+    s1_prediction_t result;
+    bit [12:0] index = {pc[15:5] ^ pc[26:16], 2'(tid)};
+    bit [ 3:0] counters = 4'(bim_shadow[index[12:4]] >> (4 * index[3:0]));
+    bit [30:0] slot;
+    int        first;
+    int        offset;
+    int        kind;
+    bit        slot_in[2];
+
+    result.taken = 0;
+    result.end_offset = 15;
+    result.end_type = NoBranch;
+    result.far = 0;
+    result.next_known = 1;
+    result.next_pc = {pc[47:5] + 43'd1, 5'b0};
+    if (!lookup.hit || !lookup.pred_en) return result;
+
+    for (int i = 0; i < 2; i++)
+      slot_in[i] = lookup.entry.slots[i][30] && lookup.entry.slots[i][29:26] >= pc[4:1];
+    if (slot_in[0] && slot_in[1] && lookup.entry.slots[0][29:26] == lookup.entry.slots[1][29:26])
+      slot_in[1] = 0;
+    first = slot_in[1] && (!slot_in[0] || lookup.entry.slots[1][29:26] < lookup.entry.slots[0][29:26]) ? 1 : 0;
+    for (int k = 0; k < 2; k++) begin
+      int i = k == 0 ? first : 1 - first;
+      if (!slot_in[i]) continue;
+      slot = lookup.entry.slots[i];
+      offset = int'(slot[29:26]);
+      kind = int'(slot[25:23]);
+      if (kind == 0 && !counters[2*i+1]) continue;
+      result.taken = 1;
+      result.end_offset = offset;
+      result.end_type = kind;
+      if (slot[21:20] == 2'b10) result.far = 1;
+      else if (kind == TypeReturn && lookup.ras_en) result.next_known = 0;
+      else result.next_pc = slot_target(pc, slot);
+      break;
+    end
+    return result;
+  endfunction
+
+  function automatic void bim_shadow_write();
+    bim_shadow[mon_bim_wr_row] = (bim_shadow[mon_bim_wr_row] & ~mon_bim_wr_mask) |
+                                 (mon_bim_wr_data & mon_bim_wr_mask);
+  endfunction
+
+  // Block in s3 of a thread at cycle x, granted in x-3 and not killed by a flush or an override
+  function automatic bit s3_block_alive(int tid, longint at);
+    longint granted = at - 3;
+    if (granted < 0 || grant_cycle_ring[granted % Ring] != granted || grant_tid_ring[granted % Ring] != tid)
+      return 0;
+    return flush_tid_ring[(at - 3) % Ring] != tid && flush_tid_ring[(at - 2) % Ring] != tid &&
+           override_tid_ring[(at - 2) % Ring] != tid && override_tid_ring[(at - 1) % Ring] != tid;
+  endfunction
+
+  // The s3 block at cycle x would take an indirect override, as far as the testbench can tell
+  // from its s1 prediction and the predictor's expected output
+  function automatic bit expect_ind_override(int tid, longint at);
+    itp_expect_t    expected = itp_expect_ring[(at - 2) % Ring];
+    s1_prediction_t s1 = grant_s1_ring[(at - 3) % Ring];
+    if (itp_off || !s3_block_alive(tid, at)) return 0;
+    if (expected.cycle != at - 2 || !expected.valid || expected.tid != tid || !expected.hit) return 0;
+    return s1.taken && is_indirect(s1.end_type) &&
+           (!s1.next_known || s1.next_pc != {expected.target, 1'b0});
+  endfunction
+
+  // A flush processed in the cycle of an indirect override wins, and the block is killed
+  function automatic void itp_flush_meets();
+    int tid;
+    longint presented = cycle - 1;
+    tid = flush_tid_ring[presented % Ring];
+    if (tid < 0) return;
+    if (mon_override_valid && int'(mon_override_tid) == tid)
+      fail($sformatf("thread %0d overridden in the cycle that processes its flush", tid));
+    if (itp_al_valid && int'(itp_al_tid) == tid)
+      fail($sformatf("thread %0d allocated entry %0d in the cycle that processes its flush", tid, itp_al_handle));
+    if (expect_ind_override(tid, cycle)) itp_flush_override_meets++;
+  endfunction
+
+  // An indirect override in cycle x kills the thread's grants of x-1 and x-2, and the thread can
+  // be granted again in x
+  function automatic void measure_ind_overrides();
+    int tid;
+    int bin;
+    ind_override_ring[cycle % Ring] = mon_ind_override_valid;
+    if (mon_ind_override_valid) begin
+      tid = mon_override_tid;
+      ind_overrides_seen++;
+      for (int back = 1; back <= 2; back++)
+        if (grant_cycle_ring[(cycle - back) % Ring] == cycle - back && grant_tid_ring[(cycle - back) % Ring] == tid)
+          ind_override_killed++;
+      ind_override_cycle[tid] = cycle;
+      ind_override_disturbed[tid] = backend.threads[tid].stopped || backend.threads[tid].finished;
+    end
+    if (mon_grant_valid && ind_override_cycle[mon_grant_tid] >= 0) begin
+      tid = mon_grant_tid;
+      bin = int'(cycle - ind_override_cycle[tid]);
+      ind_override_next_grant[bin < OverrideBins ? bin : OverrideBins]++;
+      if (bin != 0 && !ind_override_disturbed[tid]) ind_overrides_late++;
+      ind_override_cycle[tid] = -1;
+    end
+    foreach (ind_override_cycle[t]) begin
+      if (ind_override_cycle[t] < 0) continue;
+      if (mon_grant_stall || (flush_now.valid && !flush_now.erroneous && flush_now.tid == t))
+        ind_override_disturbed[t] = 1;
+    end
+  endfunction
+
+  // Far slots, two indirect slots in one window and returns, at the fetch-target transfer
+  function automatic void itp_transfer(Block block);
+    lookup_t        lookup = handle_lookup[block.handle];
+    s1_prediction_t s1 = handle_s1[block.handle];
+    bit [30:0]      slot;
+    bit [47:0]      next_window = {block.start_pc[47:5] + 43'd1, 5'b0};
+    block.ind_override = handle_ind_override[block.handle];
+    block.ras_en = lookup.ras_en;
+
+    if (s1.far && block.taken && block.end_offset == s1.end_offset) begin
+      if (handle_itp_hit[block.handle]) begin
+        itp_far_hits++;
+        if (block.next_pc != handle_itp_target[block.handle])
+          fail($sformatf("far slot block %h with a predictor hit on %h goes to %h", block.start_pc,
+                         handle_itp_target[block.handle], block.next_pc));
+      end else begin
+        itp_far_misses++;
+        if (block.next_pc != next_window)
+          fail($sformatf("far slot block %h without a predictor hit goes to %h, not to the next window",
+                         block.start_pc, block.next_pc));
+      end
+    end
+
+    if (lookup.hit && block.taken && lookup.entry.slots[0][30] && lookup.entry.slots[1][30] &&
+        is_indirect(int'(lookup.entry.slots[0][25:23])) && is_indirect(int'(lookup.entry.slots[1][25:23]))) begin
+      for (int i = 0; i < 2; i++) begin
+        slot = lookup.entry.slots[i];
+        if (int'(slot[29:26]) == block.end_offset) itp_two_slot_ends[i]++;
+      end
+    end
+  endfunction
+
+  // Allocation export: what the predictor gave the block, and a block end that a tagged override
+  // moved from a conditional slot onto an indirect one
+  function automatic void itp_allocation();
+    s1_prediction_t s1;
+    if (!itp_al_valid) return;
+    s1 = grant_s1_ring[(cycle - 3) % Ring];
+    handle_itp_hit[itp_al_handle] = bpu_itp_hit;
+    handle_itp_target[itp_al_handle] = {bpu_itp_target, 1'b0};
+    handle_ind_override[itp_al_handle] = itp_al_ovr;
+    handle_s1[itp_al_handle] = s1;
+    if (s1.taken && s1.end_type == 0 && itp_al_ind) itp_end_moved++;
+  endfunction
+
+  // Replay flush presented one cycle before an expected indirect override of the same thread
+  function automatic flush_t forced_override_flush(longint now);
+    flush_t flush;
+    flush.valid = 0;
+    if (itp_forced_left <= 0 || now - itp_forced_last < 40) return flush;
+    for (int t = 0; t < 4; t++) begin
+      if (flush_tid_ring[(now - 1) % Ring] == t || !expect_ind_override_next(t, now + 1)) continue;
+      flush = backend.force_replay(t, now);
+      if (flush.valid) begin
+        itp_forced_left--;
+        itp_forced_last = now;
+        return flush;
+      end
+    end
+    return flush;
+  endfunction
+
+  // As expect_ind_override, decided one cycle ahead: the block is in s2 and its lookup is done
+  function automatic bit expect_ind_override_next(int tid, longint at);
+    itp_expect_t    expected = itp_expect_ring[(at - 2) % Ring];
+    s1_prediction_t s1 = grant_s1_ring[(at - 3) % Ring];
+    longint         granted = at - 3;
+    if (itp_off || granted < 0 || grant_cycle_ring[granted % Ring] != granted ||
+        grant_tid_ring[granted % Ring] != tid)
+      return 0;
+    if (flush_tid_ring[(at - 3) % Ring] == tid || override_tid_ring[(at - 2) % Ring] == tid) return 0;
+    if (expected.cycle != at - 2 || !expected.valid || expected.tid != tid || !expected.hit) return 0;
+    return s1.taken && is_indirect(s1.end_type) &&
+           (!s1.next_known || s1.next_pc != {expected.target, 1'b0});
   endfunction
 
   // Sample point: observe, call the model in event order, then update the fetch and backend models
@@ -961,6 +1744,7 @@ module tb_top;
     int    slot;
     longint grant_cycle;
     int    ring_index;
+    bit    itp_lookup_enable;
 
     cycle++;
 `ifdef HC_GATES_TOP
@@ -980,6 +1764,8 @@ module tb_top;
       if (longint'(mon_usealt[4*t+:4]) != hcm_usealt(t))
         fail($sformatf("thread %0d use-alternate counter is %0d, model has %0d", t,
                        mon_usealt[4*t+:4], hcm_usealt(t)));
+    if (itp_mon_lfsr != 16'(hcm_itp_lfsr()))
+      fail($sformatf("predictor LFSR is %h, model has %h", itp_mon_lfsr, 16'(hcm_itp_lfsr())));
 
     if (verbose)
       $display("cycle %0d: ready %0d grant %0d/t%0d/%h alloc %0d/t%0d/h%0d ft %0d%0d/t%0d/h%0d/%h btb_wr %b/%0d bim_wr %0d/%0d sweep %0d pkt %0d%0d rs %0d fl %0d rt %0d",
@@ -1006,6 +1792,20 @@ module tb_top;
       end
     end
 
+    // CTRL.EN reaches the lookups from the cycle after the access phase
+    itp_lookup_enable = itp_ctrl_shadow[0];
+    if (itp_apb_psel && itp_apb_penable && itp_apb_pready && itp_apb_pwrite && !itp_apb_pslverr) begin
+      if (itp_apb_paddr == 12'h004) begin
+        if (itp_apb_pstrb[0]) itp_ctrl_shadow = itp_apb_pwdata[1:0];
+        if (!itp_ctrl_shadow[0] && itp_en_clear_cycle < 0) itp_en_clear_cycle = cycle;
+        if (itp_ctrl_shadow[0]) itp_en_clear_cycle = -1;
+        check_model(hcm_itp_ctrl_write(int'(itp_ctrl_shadow)), "predictor CTRL write");
+      end else if (itp_apb_paddr == 12'h008) begin
+        if (itp_apb_pstrb[0]) itp_age_period_shadow = itp_apb_pwdata[4:0];
+        check_model(hcm_itp_age_period(int'(itp_age_period_shadow)), "predictor AGE_PERIOD write");
+      end
+    end
+
     check_model(hcm_tage_read(int'(mon_tage_rd_en), mon_tage_rd_row), "tagged read");
     if (mon_override_valid) check_model(hcm_override(int'(mon_override_tid)), "override");
 
@@ -1017,6 +1817,7 @@ module tb_top;
       grant_tid_ring[ring_index] = mon_grant_tid;
       grant_pc_ring[ring_index] = mon_grant_pc;
       grant_lookup_ring[ring_index] = btb_lookup(int'(mon_grant_tid), mon_grant_pc);
+      grant_s1_ring[ring_index] = s1_predict(int'(mon_grant_tid), mon_grant_pc, grant_lookup_ring[ring_index]);
       if (grant_lookup_ring[ring_index].hit) grants_by_way[grant_lookup_ring[ring_index].way]++;
     end
     if (mon_alloc_valid) begin
@@ -1032,6 +1833,19 @@ module tb_top;
                             int'(ft_taken), longint'(ft_next_pc), int'(ft_slot_valid),
                             int'(ft_slot_offset), int'(ft_slot_type), int'(ft_slot_taken)),
                   "fetch-target transfer");
+
+    // Predictor lookup, output and the BPU's use of it
+    check_model(hcm_itp_lookup(int'(itp_mon_lookup_valid), itp_mon_lookup_rows, itp_mon_lookup_tags),
+                "predictor lookup");
+    check_model(hcm_itp_predict(int'(itp_hit), longint'({itp_target, 1'b0})), "predictor output");
+    check_model(hcm_itp_ind_override(int'(mon_ind_override_valid), int'(mon_override_tid)), "indirect override");
+    if (itp_al_valid)
+      check_model(hcm_itp_alloc(int'(itp_al_tid), int'(itp_al_handle), int'(itp_al_ind), int'(itp_al_ovr),
+                                longint'({itp_al_target, 1'b0})), "allocation export");
+    if (itp_mon_record_wr_en)
+      check_model(hcm_itp_record(int'(itp_mon_record_wr_handle), int'(itp_mon_record_wr_valid),
+                                 itp_mon_record_wr_data), "predictor record write");
+
     if (mon_pkt_enqueue || mon_pkt_drop)
       check_model(hcm_packet(int'(mon_pkt_enqueue), int'(mon_pkt_drop)), "write-buffer decision");
     if (mon_btb_wr_en != 0) begin
@@ -1039,15 +1853,32 @@ module tb_top;
                                 mon_btb_wr_mask, int'(mon_sweep_busy)), "BTB write");
       btb_shadow_write();
     end
-    if (mon_bim_wr_en)
+    if (mon_bim_wr_en) begin
       check_model(hcm_bim_write(int'(mon_bim_wr_row), mon_bim_wr_data, mon_bim_wr_mask,
                                 int'(mon_sweep_busy)), "bimodal write");
+      bim_shadow_write();
+    end
     for (int i = 0; i < 7; i++) begin
       if (mon_tage_wr_en[i])
         check_model(hcm_tage_write(i + 1, int'(mon_tage_wr_row[10*i+:10]), mon_tage_wr_data[44*i+:44],
                                    mon_tage_wr_mask[44*i+:44],
                                    mon_sweep_busy ? 2 : (mon_tage_wr_age[i] ? 1 : 0)),
                     $sformatf("T%0d write", i + 1));
+    end
+
+    // Predictor training
+    if (itp_rt_valid) check_model(hcm_itp_retire(int'(itp_rt_tid), int'(itp_rt_handle)), "retire export");
+    if (itp_oc_valid)
+      check_model(hcm_itp_outcome(int'(itp_oc_ind), int'(itp_oc_misp), longint'({itp_oc_target, 1'b0})),
+                  "outcome export");
+    if (itp_mon_pkt_enqueue || itp_mon_pkt_drop)
+      check_model(hcm_itp_packet(int'(itp_mon_pkt_enqueue), int'(itp_mon_pkt_drop)),
+                  "predictor write-buffer decision");
+    for (int j = 0; j < 5; j++) begin
+      if (itp_mon_wr_en[j])
+        check_model(hcm_itp_write(j + 1, int'(itp_mon_wr_row[9*j+:9]), itp_mon_wr_data[64*j+:64],
+                                  itp_mon_wr_mask[64*j+:64], int'(itp_mon_wr_source[2*j+:2])),
+                    $sformatf("predictor T%0d write", j + 1));
     end
 
     if (bpu_ready) begin
@@ -1064,9 +1895,35 @@ module tb_top;
     end
     check_model(hcm_end_cycle(), "end of cycle");
 
+    // The predictor's output and tables against the testbench's own view of them
+    itp_check_output();
+    itp_expect_lookup(itp_lookup_enable);
+    itp_table_writes();
+    itp_observe();
+    if (itp_en_clear_cycle >= 0 && cycle >= itp_en_clear_cycle + 3 && itp_hit)
+      fail($sformatf("itp_hit high with CTRL.EN clear since cycle %0d", itp_en_clear_cycle));
+    if (verbose && (itp_mon_lookup_valid || itp_hit || itp_al_valid || itp_rt_valid || itp_oc_valid ||
+                    itp_mon_wr_en != 0))
+      $display("cycle %0d: itp lookup %0d/%h hit %0d/%h alloc %0d/h%0d/ind%0d/ovr%0d rt %0d/h%0d oc %0d/%0d%0d/%h wr %b/%h src %b",
+               cycle, itp_mon_lookup_valid, itp_mon_lookup_rows, itp_hit, {itp_target, 1'b0}, itp_al_valid,
+               itp_al_handle, itp_al_ind, itp_al_ovr, itp_rt_valid, itp_rt_handle, itp_oc_valid, itp_oc_ind,
+               itp_oc_misp, {itp_oc_target, 1'b0}, itp_mon_wr_en, itp_mon_wr_row, itp_mon_wr_source);
+
+    // The first grantable cycle after a reset and the lookup of its block
+    if (after_reset && bpu_ready) begin
+      if (mon_sweep_busy) sweep_seen = 1;
+      else if (sweep_seen && first_grantable_cycle < 0) first_grantable_cycle = cycle;
+      if (mon_grant_valid && first_grant_cycle < 0) first_grant_cycle = cycle;
+      if (first_grant_cycle >= 0 && cycle == first_grant_cycle + 1 && itp_mon_lookup_valid) itp_first_lookups++;
+    end
+
     if (!bpu_ready) return;
     track_ports();
     stall_ring[cycle % Ring] = mon_grant_stall;
+    flush_tid_ring[cycle % Ring] = flush_now.valid && !flush_now.erroneous ? flush_now.tid : -1;
+    itp_flush_meets();
+    itp_allocation();
+    measure_ind_overrides();
     override_tid_ring[cycle % Ring] = mon_override_valid ? int'(mon_override_tid) : -1;
     measure_overrides();
     measure_write_wait();
@@ -1132,6 +1989,7 @@ module tb_top;
           block.slot_type[slot] = int'(ft_slot_type[3*slot+:3]);
           block.slot_taken[slot] = ft_slot_taken[slot];
         end
+        itp_transfer(block);
         backend.accept(block, cycle);
         if (backend.failure != "") fail(backend.failure);
         if (block.taken_type() == TypeReturn)
@@ -1184,67 +2042,88 @@ module tb_top;
     end
   end
 
-  // APB driver
+  // APB driver, on the BPU's port or with itp set on the predictor's
   task automatic apb_transfer(input bit write, input bit [11:0] address, input bit [31:0] data,
                               input bit [3:0] strobe, output bit [31:0] read_data,
-                              output bit error);
-    apb_busy = 1;
+                              output bit error, input bit itp = 0);
+    if (itp) itp_apb_busy = 1;
+    else apb_busy = 1;
     @(drive_ev);
-    apb_psel = 1;
-    apb_penable = 0;
-    apb_pwrite = write;
-    apb_paddr = address;
-    apb_pwdata = write ? data : apb_rng.next();
-    apb_pstrb = write ? strobe : 4'h0;
-    apb_pprot = apb_rng.below(8);
+    if (itp) begin
+      itp_apb_psel = 1;
+      itp_apb_penable = 0;
+      itp_apb_pwrite = write;
+      itp_apb_paddr = address;
+      itp_apb_pwdata = write ? data : apb_rng.next();
+      itp_apb_pstrb = write ? strobe : 4'h0;
+      itp_apb_pprot = apb_rng.below(8);
+    end else begin
+      apb_psel = 1;
+      apb_penable = 0;
+      apb_pwrite = write;
+      apb_paddr = address;
+      apb_pwdata = write ? data : apb_rng.next();
+      apb_pstrb = write ? strobe : 4'h0;
+      apb_pprot = apb_rng.below(8);
+    end
     @(drive_ev);
-    apb_penable = 1;
+    if (itp) itp_apb_penable = 1;
+    else apb_penable = 1;
     forever begin
       @(sample_ev);
-      if (apb_pready) break;
+      if (itp ? itp_apb_pready : apb_pready) break;
       @(drive_ev);
     end
-    read_data = apb_prdata;
-    error = apb_pslverr;
+    read_data = itp ? itp_apb_prdata : apb_prdata;
+    error = itp ? itp_apb_pslverr : apb_pslverr;
     @(drive_ev);
-    apb_psel = 0;
-    apb_penable = 0;
-    apb_busy = 0;
-    if (!idle_zero) apb_idle_payload();
+    if (itp) begin
+      itp_apb_psel = 0;
+      itp_apb_penable = 0;
+      itp_apb_busy = 0;
+    end else begin
+      apb_psel = 0;
+      apb_penable = 0;
+      apb_busy = 0;
+    end
+    if (!idle_zero) apb_idle_payload(itp);
   endtask
 
-  task automatic apb_read(input bit [11:0] address, output bit [31:0] value);
+  task automatic apb_read(input bit [11:0] address, output bit [31:0] value, input bit itp = 0);
     bit error;
-    apb_transfer(0, address, 0, 0, value, error);
-    if (error) fail($sformatf("PSLVERR on read of %h", address));
+    apb_transfer(0, address, 0, 0, value, error, itp);
+    if (error) fail($sformatf("PSLVERR on read of %s%h", itp ? "predictor " : "", address));
   endtask
 
   task automatic apb_write(input bit [11:0] address, input bit [31:0] value,
-                           input bit [3:0] strobe = 4'hF);
+                           input bit [3:0] strobe = 4'hF, input bit itp = 0);
     bit [31:0] ignored;
     bit error;
-    apb_transfer(1, address, value, strobe, ignored, error);
-    if (error) fail($sformatf("PSLVERR on write of %h", address));
+    apb_transfer(1, address, value, strobe, ignored, error, itp);
+    if (error) fail($sformatf("PSLVERR on write of %s%h", itp ? "predictor " : "", address));
   endtask
 
-  task automatic apb_expect(input bit [11:0] address, input bit [31:0] expected, input string what);
+  task automatic apb_expect(input bit [11:0] address, input bit [31:0] expected, input string what,
+                            input bit itp = 0);
     bit [31:0] value;
-    apb_read(address, value);
+    apb_read(address, value, itp);
     if (value !== expected) fail($sformatf("%s at %h reads %h, expected %h", what, address, value, expected));
   endtask
 
-  task automatic apb_expect_error(input bit write, input bit [11:0] address);
+  task automatic apb_expect_error(input bit write, input bit [11:0] address, input bit itp = 0);
     bit [31:0] value;
     bit error;
-    apb_transfer(write, address, 32'hFFFF_FFFF, 4'hF, value, error);
-    if (!error) fail($sformatf("no PSLVERR for %s of %h", write ? "write" : "read", address));
-    if (!write && value != 0) fail($sformatf("erroneous read of %h returns %h", address, value));
+    apb_transfer(write, address, 32'hFFFF_FFFF, 4'hF, value, error, itp);
+    if (!error)
+      fail($sformatf("no PSLVERR for %s of %s%h", write ? "write" : "read", itp ? "predictor " : "", address));
+    if (!write && value != 0)
+      fail($sformatf("erroneous read of %s%h returns %h", itp ? "predictor " : "", address, value));
   endtask
 
-  task automatic apb_read64(input bit [11:0] address, output longint unsigned value);
+  task automatic apb_read64(input bit [11:0] address, output longint unsigned value, input bit itp = 0);
     bit [31:0] low, high;
-    apb_read(address, low);
-    apb_read(address + 4, high);
+    apb_read(address, low, itp);
+    apb_read(address + 4, high, itp);
     value = {high, low};
   endtask
 
@@ -1268,6 +2147,21 @@ module tb_top;
     if (status[0]) fail("STATUS.SWEEP_BUSY still set at the end");
     if (int'(status & 32'h6) != (hcm_status_errors() & 6))
       fail($sformatf("STATUS error bits %b, model has %b", status[2:1], 2'(hcm_status_errors() >> 1)));
+
+    // Predictor counters. With +no_itp the BPU ignores the hits that USED counts, so USED is
+    // compared with the ports only.
+    for (int i = 0; i < ItpCounters; i++) begin
+      apb_read64(itp_counter_address(i), value, 1);
+      expected = longint'(hcm_itp_counter(i)) + itp_counter_adjust[i];
+      if (value != expected && !(itp_off && i < 12 && i % 3 == 2))
+        fail($sformatf("predictor %s reads %0d, model expects %0d", itp_counter_name(i), value, expected));
+      if (itp_mirrored(i) && value != longint'(itp_mirror[i]))
+        fail($sformatf("predictor %s reads %0d, the ports give %0d", itp_counter_name(i), value, itp_mirror[i]));
+      $display("counter itp %-10s %0d", itp_counter_name(i), value);
+      itp_counter_value[i] = longint'(value);
+    end
+    apb_read(12'h00C, status, 1);
+    if (status[0]) fail("predictor STATUS.SWEEP_BUSY still set at the end");
   endtask
 
   task automatic wait_for_traffic_end();
@@ -1275,11 +2169,12 @@ module tb_top;
     wait_cycles(64);
   endtask
 
-  task automatic apply_reset(int low_cycles);
-    @(sample_ev);
+  // at_once asserts the reset in the current cycle, after its sample point
+  task automatic apply_reset(int low_cycles, bit at_once = 0);
+    if (!at_once) @(sample_ev);
     #0.1ns;
     rst_n = 0;
-    check_model(hcm_reset(seed), "reset");
+    model_reset();
     reset_bench_state();
     repeat (low_cycles) @(sample_ev);
     #0.1ns;
@@ -1449,6 +2344,144 @@ module tb_top;
       fail($sformatf("APB read completed in cycle %0d, bpu_ready rose in cycle %0d", done_cycle,
                      first_ready_cycle));
     if (error || value != 32'h4843_4250) fail($sformatf("ID read after reset gives %h (error %0d)", value, error));
+  endtask
+
+  // Predictor registers: reset values, errors, strobes, the latched high word, CTRL.EN during
+  // traffic, and counter writes that meet an increment
+  task automatic run_itp_apb_checks();
+    bit [31:0] value;
+    bit [11:0] undefined[$] = '{12'h002, 12'h010, 12'h014, 12'h0FC, 12'h118, 12'h11C, 12'h138, 12'h178,
+                                12'h17C, 12'h1A8, 12'h1AC, 12'h200, 12'hFFC};
+    longint    sweep_end;
+
+    wait_ready();
+    apb_read(12'h00C, value, 1);
+    if (!value[0]) fail("predictor STATUS.SWEEP_BUSY clear right after reset");
+
+    // Reset values
+    apb_expect(12'h000, 32'h4843_4954, "predictor ID", 1);
+    apb_expect(12'h004, 32'h0000_0003, "predictor CTRL reset value", 1);
+    apb_expect(12'h008, 32'h0000_000A, "predictor AGE_PERIOD reset value", 1);
+    for (int i = 0; i < ItpCounters; i++) begin
+      apb_expect(itp_counter_address(i), 0, {"predictor ", itp_counter_name(i), " low reset value"}, 1);
+      apb_expect(itp_counter_address(i) + 4, 0, {"predictor ", itp_counter_name(i), " high reset value"}, 1);
+    end
+
+    // Undefined addresses and read-only registers
+    foreach (undefined[i]) begin
+      apb_expect_error(0, undefined[i], 1);
+      apb_expect_error(1, undefined[i], 1);
+    end
+    apb_expect_error(1, 12'h000, 1);
+    apb_expect_error(1, 12'h00C, 1);
+    apb_expect(12'h000, 32'h4843_4954, "predictor ID after a write", 1);
+    apb_expect(12'h008, 32'h0000_000A, "predictor AGE_PERIOD after erroneous writes", 1);
+
+    // Byte strobes and unused bits
+    apb_write(12'h008, 32'h0000_0003, 4'h0, 1);
+    apb_expect(12'h008, 32'h0000_000A, "predictor AGE_PERIOD after a write without strobes", 1);
+    apb_write(12'h008, 32'hFFFF_FFFF, 4'h1, 1);
+    apb_expect(12'h008, 32'h0000_001F, "predictor AGE_PERIOD unused bits", 1);
+    apb_write(12'h008, 32'h0000_000A, 4'hF, 1);
+    apb_write(12'h004, 32'hFFFF_FFFF, 4'hE, 1);
+    apb_expect(12'h004, 32'h0000_0003, "predictor CTRL after a write to unused bytes", 1);
+    apb_write(12'h198, 32'hA5A5_A5A5, 4'h5, 1);
+    apb_expect(12'h198, 32'h00A5_00A5, "predictor DROPPED low after strobes 0101", 1);
+    apb_write(12'h19C, 32'h1234_5678, 4'h8, 1);
+    apb_read(12'h198, value, 1);
+    apb_expect(12'h19C, 32'h1200_0000, "predictor DROPPED high after strobe 1000", 1);
+    apb_write(12'h198, 0, 4'hF, 1);
+    apb_write(12'h19C, 0, 4'hF, 1);
+
+    // Latched high word: a write between the two reads must not show
+    apb_write(12'h18C, 32'h0000_0033, 4'hF, 1);
+    apb_read(12'h188, value, 1);
+    apb_write(12'h18C, 32'h0000_0055, 4'hF, 1);
+    apb_expect(12'h18C, 32'h0000_0033, "predictor ALLOCS high word latched by the low read", 1);
+    apb_read(12'h1A0, value, 1);
+    apb_expect(12'h18C, 32'h0000_0055, "predictor ALLOCS live high word after another low read", 1);
+    apb_write(12'h18C, 0, 4'hF, 1);
+
+    // The initialization sweep ends 512 cycles after reset
+    do begin
+      apb_read(12'h00C, value, 1);
+    end while (value[0] && cycle < first_ready_cycle + 2000);
+    sweep_end = cycle;
+    if (value[0]) fail("predictor STATUS.SWEEP_BUSY still set 2,000 cycles after reset");
+    $display("predictor sweep seen over by cycle %0d, %0d cycles after bpu_ready", sweep_end,
+             sweep_end - first_ready_cycle);
+
+    // Traffic with CTRL.EN cleared for a while, then counter writes during traffic
+    traffic_on = 1;
+    wait_cycles(600);
+    apb_write(12'h004, 32'h0000_0002, 4'hF, 1);
+    wait_cycles(400);
+    apb_write(12'h004, 32'h0000_0003, 4'hF, 1);
+    apb_write(12'h008, 32'h0000_0002, 4'hF, 1);
+    for (int i = 0; i < 16; i++) begin
+      wait_cycles(apb_rng.between(5, 40));
+      apb_write(12'h100, 32'h0001_0000 * (i + 1), 4'hF, 1);
+      apb_read(12'h00C, value, 1);
+      if (value[1]) itp_age_busy_reads++;
+    end
+  endtask
+
+  // Reset of the domain in the cycle of an indirect override, then an ID read on both ports in the
+  // first cycle of ready, and a lookup in the first cycle in which a thread can be granted
+  task automatic run_itp_reset_checks();
+    bit [31:0] value;
+    bit [31:0] itp_value;
+    bit        error;
+    bit        itp_error;
+    longint    reset_cycle;
+    longint    done_cycle;
+    longint    itp_done_cycle;
+    wait_ready();
+    traffic_on = 1;
+    reset_cycle = cycle + rng.between(1500, 3000);
+    while (cycle < reset_cycle && !backend.all_finished()) @(sample_ev);
+    while (!mon_ind_override_valid && !backend.all_finished()) @(sample_ev);
+    if (backend.all_finished()) fail("traffic ended before an indirect override after the reset point");
+
+    // The sample point of this cycle has run by now. The reset falls before the next clock edge.
+    #0.05ns;
+    for (longint back = 0; back <= 2; back++)
+      if (ind_override_ring[(cycle - back) % Ring]) itp_reset_overrides++;
+    $display("reset asserted in cycle %0d, with an indirect override of thread %0d", cycle, mon_override_tid);
+
+    drive_junk = 1;
+    retire_error_first_ready = 1;
+    retire_error_tid = 1;
+    after_reset = 1;
+    fork
+      apply_reset(rng.between(2, 6), 1);
+      begin
+        while (rst_n) @(sample_ev);
+        while (!rst_n) @(sample_ev);
+        apb_transfer(0, 12'h000, 0, 0, value, error);
+        done_cycle = cycle;
+      end
+      begin
+        while (rst_n) @(sample_ev);
+        while (!rst_n) @(sample_ev);
+        apb_transfer(0, 12'h000, 0, 0, itp_value, itp_error, 1);
+        itp_done_cycle = cycle;
+      end
+    join
+    wait_ready();
+    drive_junk = 0;
+    if (done_cycle != first_ready_cycle || itp_done_cycle != first_ready_cycle)
+      fail($sformatf("ID reads completed in cycles %0d and %0d, ready rose in cycle %0d", done_cycle,
+                     itp_done_cycle, first_ready_cycle));
+    if (error || value != 32'h4843_4250) fail($sformatf("ID read after reset gives %h (error %0d)", value, error));
+    if (itp_error || itp_value != 32'h4843_4954)
+      fail($sformatf("predictor ID read after reset gives %h (error %0d)", itp_value, itp_error));
+
+    while (first_grant_cycle < 0 || cycle < first_grant_cycle + 2) @(sample_ev);
+    $display("first cycle without the sweep %0d, first grant %0d", first_grantable_cycle, first_grant_cycle);
+    if (first_grant_cycle != first_grantable_cycle)
+      fail($sformatf("first grant after the reset in cycle %0d, the sweep ended before cycle %0d",
+                     first_grant_cycle, first_grantable_cycle));
   endtask
 
   task automatic toggle_pred_en();
@@ -1641,6 +2674,107 @@ module tb_top;
                      (limit - 1.0) * 100.0, reference, against));
   endfunction
 
+  function automatic real itp_thread_mpki(int tid);
+    if (counter_value[3*tid] == 0) return 0.0;
+    return 1000.0 * real'(itp_counter_value[3*tid+1]) / real'(counter_value[3*tid]);
+  endfunction
+
+  // Indirect-target MPKI against a reference run, judged as the conditional MPKI is
+  function automatic void judge_itp(int tid, string target, string against, real reference, real limit,
+                                    int min_misp, int reference_misp);
+    real   mpki = itp_thread_mpki(tid);
+    bit    judged = reference_misp >= min_misp;
+    string note = judged ? "" : " (too few to judge)";
+    $display("%s %s mpki=%0.4f %s=%0.4f ratio=%0.4f mispredictions=%0d/%0d%s", target,
+             backend.threads[tid].workload.short_name(), mpki, against, reference,
+             reference == 0.0 ? 0.0 : mpki / reference, itp_counter_value[3*tid+1], reference_misp, note);
+    if (judged && mpki > limit * reference)
+      fail($sformatf("thread %0d indirect-target MPKI %0.4f is more than %0.0f%% above %0.4f (%s)", tid, mpki,
+                     (limit - 1.0) * 100.0, reference, against));
+  endfunction
+
+  function automatic void report_itp();
+    string  line;
+    real    reference;
+    longint count;
+    int     enabled_misp;
+    int     limit;
+
+    line = "";
+    for (int bin = 0; bin <= OverrideBins; bin++)
+      line = {line, $sformatf(" %s%0d:%0d", bin == OverrideBins ? ">=" : "+", bin, ind_override_next_grant[bin])};
+    $display("indirect overrides %0d, killed grants %0d, next grant of the thread after the override%s",
+             ind_overrides_seen, ind_override_killed, line);
+    require("need_ind_overrides", ind_overrides_seen, "indirect overrides");
+    if ($test$plusargs("measure_ind_override")) begin
+      $display("itp_target1 indirect override cost: killed per override %0.3f, late grants without a flush or empty cycle %0d",
+               ind_overrides_seen == 0 ? 0.0 : real'(ind_override_killed) / real'(ind_overrides_seen),
+               ind_overrides_late);
+      if (ind_overrides_late != 0)
+        fail($sformatf("%0d threads with an indirect override were not granted in the override cycle",
+                       ind_overrides_late));
+    end
+
+    $display("predictor: hits %0d, allocations %0d, aging sweeps %0d (longest %0d cycles), dropped packets %0d",
+             itp_hits_seen, itp_allocations, itp_sweeps_done, itp_sweep_longest, itp_counter_value[15]);
+    require("need_itp_hits", itp_hits_seen, "predictor hits");
+    require("need_itp_reuse", itp_fast_reuse, "handles allocated again in the cycle after their retire export");
+    require("need_itp_reset_overrides", itp_reset_overrides, "indirect overrides in flight at the reset");
+    require("need_itp_first_lookups", itp_first_lookups, "lookups of the first block granted after a reset");
+    require("need_itp_row_meets", itp_row_meets, "buffered predictor writes to the row a lookup reads");
+    require("need_itp_age_row_meets", itp_age_row_meets, "aging writes to the row a lookup reads");
+    require("need_itp_far_hits", itp_far_hits, "far slot blocks with a predictor hit");
+    require("need_itp_far_misses", itp_far_misses, "far slot blocks without a predictor hit");
+    require("need_itp_zero_tags", itp_zero_tag_lookups, "thread-0 lookups whose zero tag meets a swept entry");
+    require("need_itp_end_moved", itp_end_moved, "block ends moved from a branch onto an indirect slot");
+    require("need_itp_flush_overrides", itp_flush_override_meets,
+            "flushes processed in the cycle of an expected indirect override");
+    require("need_itp_sweeps", itp_sweeps_done, "predictor aging sweeps");
+    require("need_itp_age_meets", itp_age_meets, "predictor aging writes and allocations on one row within 16 cycles");
+    require("need_itp_two_slots", itp_two_slot_ends[0] < itp_two_slot_ends[1] ? itp_two_slot_ends[0] :
+                                  itp_two_slot_ends[1], "blocks ending at each of two indirect slots in one window");
+    require("need_itp_call_returns", backend.ind_call_returns,
+            "returns after an indirect call that the predictor overrode");
+    require("need_itp_drops", itp_drops, "predictor packets dropped");
+    require("need_itp_en_masked", itp_en_masked, "predictor hits masked by CTRL.EN");
+    require("need_itp_write_meets", itp_write_meets, "predictor counter writes that met an increment");
+    require("need_itp_age_busy_reads", itp_age_busy_reads, "predictor STATUS reads with AGE_BUSY set");
+    limit = plusarg_int("itp_max_dropped", -1);
+    if (limit >= 0 && itp_counter_value[15] > limit)
+      fail($sformatf("predictor DROPPED is %0d, at most %0d allowed", itp_counter_value[15], limit));
+
+    if ($test$plusargs("measure_itp_providers")) begin
+      for (int i = 0; i <= 5; i++) begin
+        count = hcm_itp_provider_count(i);
+        if (count < 0) fail("the reference model does not report predictor provider counts");
+        $display("predictor providers %s %0d", i == 0 ? "none" : $sformatf("T%0d", i), count);
+      end
+    end
+
+    for (int t = 0; t < 4; t++) begin
+      if (!backend.threads[t].enabled || backend.threads[t].idle) continue;
+      $display("itp_mpki t%0d %s %0.4f %0d %0d %0d", t, backend.threads[t].workload.short_name(),
+               itp_thread_mpki(t), itp_counter_value[3*t+1], counter_value[3*t], itp_counter_value[3*t]);
+      if ($value$plusargs($sformatf("itp_ref%0d=%%f", t), reference))
+        judge_itp(t, "itp_target2", "reference", reference, 1.05, 2000,
+                  plusarg_int($sformatf("itp_ref_misp%0d", t), 0));
+      if ($value$plusargs($sformatf("itp_alone%0d=%%f", t), reference))
+        judge_itp(t, "itp_target4", "alone", reference, 1.2, 500,
+                  plusarg_int($sformatf("itp_alone_misp%0d", t), 0));
+
+      // Target 3 is judged in the run with the predictor disabled
+      enabled_misp = plusarg_int($sformatf("itp_enabled_misp%0d", t), -1);
+      if (enabled_misp >= 0) begin
+        $display("itp_target3 %s mispredictions=%0d disabled=%0d", backend.threads[t].workload.short_name(),
+                 enabled_misp, itp_counter_value[3*t+1]);
+        if (!itp_off) fail("the predictor-enabled count is compared in a run without +no_itp");
+        if (enabled_misp >= itp_counter_value[3*t+1])
+          fail($sformatf("thread %0d: %0d indirect-target mispredictions with the predictor, %0d without it",
+                         t, enabled_misp, itp_counter_value[3*t+1]));
+      end
+    end
+  endfunction
+
   task automatic report();
     real fraction;
     longint unsigned finished_instructions = 0;
@@ -1675,6 +2809,7 @@ module tb_top;
     if (!idle_zero && idle_fresh == 0) fail("no idle port was given a new payload");
     report_returns();
     report_tagged();
+    report_itp();
 
     if ($test$plusargs("measure_bubbles")) begin
       fraction = taken_blocks == 0 ? 0.0 : real'(taken_next_cycle) / real'(taken_blocks);
@@ -1721,12 +2856,15 @@ module tb_top;
     rng = new(longint'(seed));
     apb_rng = new(longint'(seed) * 7 + 3);
     idle_rng = new(longint'(seed) * 11 + 5);
+    itp_idle_rng = new(longint'(seed) * 13 + 7);
+    itp_off = $test$plusargs("no_itp");
+    itp_forced_left = plusarg_int("itp_flush_override", 0);
     knobs = new();
     read_knobs();
     backend = new(rng, knobs);
     load_programs();
     reset_bench_state();
-    check_model(hcm_reset(seed), "reset");
+    model_reset();
     $display("test %s seed %0d", test_name, seed);
 
     // Flops start from random values and a reset net that powers up low gives no edge, so
@@ -1750,10 +2888,20 @@ module tb_top;
       wait_ready();
       apb_write(12'h008, ctrl_value);
     end
+    if ($value$plusargs("itp_ctrl=%h", ctrl_value)) begin
+      wait_ready();
+      apb_write(12'h004, ctrl_value, 4'hF, 1);
+    end
+    if ($value$plusargs("itp_age_period=%d", ctrl_value)) begin
+      wait_ready();
+      apb_write(12'h008, ctrl_value, 4'hF, 1);
+    end
 
     case (test_name)
       "apb": run_apb_checks();
       "reset": run_reset_checks();
+      "itp_apb": run_itp_apb_checks();
+      "itp_reset": run_itp_reset_checks();
       "pred_en": begin
         traffic_on = 1;
         fork
