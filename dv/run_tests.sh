@@ -129,12 +129,41 @@ tests+=(
   "outside_cut|39|$four_a +records=2000 +outside=20 +need_outside_flushes=20"
 )
 
+# Indirect-target predictor: the indirect workloads on four threads, the BPU with the predictor
+# disabled, and a directed test for each corner case
+itp_four_a="+prog0=$traces/vdispatch +prog1=$traces/threaded +prog2=$traces/callbacks +prog3=$traces/farcall"
+itp_four_b="+prog0=$traces/indhist11 +prog1=$traces/indhist25 +prog2=$traces/indhist57 +prog3=$traces/indhist127"
+itp_four_c="+prog0=$traces/indhist285 +prog1=$traces/fnptr +prog2=$traces/interp +prog3=$traces/vdispatch"
+itp_mix="+prog0=$cases/indcall +prog1=$cases/indrand +prog2=$cases/twoind +prog3=$cases/tagejump"
+tests+=(
+  "itp_four_a|90|$itp_four_a +records=2000 $holds"
+  "itp_four_b|91|$itp_four_b +records=2000 $holds"
+  "itp_four_c|92|$itp_four_c +records=2000 $holds +replay=30"
+  "itp_no_itp|93|$itp_four_a +records=2000 $holds +no_itp"
+  "itp_handle_reuse|94|+prog0=$cases/indcall $fast +need_itp_reuse=100"
+  "itp_reset_traffic|95|+test=itp_reset $itp_mix +records=1500 +need_itp_reset_overrides=1 +need_itp_first_lookups=1"
+  "itp_hot_loop|96|+prog0=$cases/indloop $fast +need_itp_row_meets=20 +itp_max_dropped=0"
+  "itp_far|97|+prog0=$cases/farjump +need_itp_far_hits=100 +need_itp_far_misses=2"
+  "itp_far_off|98|+prog0=$cases/farjump +no_itp +need_itp_far_misses=100"
+  "itp_zero_tag|99|+prog0=$cases/zerotag +place0=2022000 +need_itp_zero_tags=100"
+  "itp_end_moved|100|+prog0=$cases/tagejump +need_itp_end_moved=20"
+  "itp_flush_override|101|+prog0=$cases/indcall +prog1=$cases/twoind +itp_flush_override=40 +need_itp_flush_overrides=20"
+  "itp_age_meet|102|$itp_mix +itp_age_period=2 +need_itp_sweeps=2 +need_itp_age_meets=3 +need_itp_age_row_meets=1"
+  "itp_two_slots|103|+prog0=$cases/twoind +need_itp_two_slots=100"
+  "itp_call_ras|104|+prog0=$cases/indcall +need_ind_overrides=200 +need_itp_call_returns=200"
+  "itp_apb|105|+test=itp_apb +prog0=$cases/indhot +need_itp_en_masked=20 +need_itp_write_meets=1 +need_itp_age_busy_reads=1"
+  "itp_dropped|106|+prog0=$cases/indrand +prog1=$cases/indrand +prog2=$cases/indrand +prog3=$cases/indrand $fast +retire_gate=300 +retire_open=100 +itp_age_period=0 +need_itp_drops=1"
+  "itp_override_cost|107|+prog0=$cases/indcall $fast +measure_ind_override +need_ind_overrides=200"
+  "itp_throughput|108|+test=throughput +prog0=$cases/indhot +prog1=$cases/indhot +prog2=$cases/indhot +prog3=$cases/indhot $fast +wrong_resolve=0 +need_itp_hits=1000"
+)
+
 # Targets 2 and 3: conditional MPKI over the first lines of every trace, against the
 # immediate-update reference and, on four threads, against each trace run alone. New traces
 # go at the end of the list, so that the traces already there keep their seeds.
 mpki_records=20000
 mpki_traces=(ackermann calls crc32 fnptr interp listwalk matmul pair period100 period20 period4
-             period500 quicksort sieve strsearch bstree editdist hashprobe heapsort lzpack)
+             period500 quicksort sieve strsearch bstree editdist hashprobe heapsort lzpack
+             vdispatch threaded callbacks farcall indhist11 indhist25 indhist57 indhist127 indhist285)
 seed=60
 for name in "${mpki_traces[@]}"; do
   tests+=("mpki_$name|$seed|+prog0=$traces/$name +records=$mpki_records @reference")
@@ -144,6 +173,28 @@ tests+=(
   "mpki_four_a|80|$four_a +records=$mpki_records @alone"
   "mpki_four_b|81|$four_b +records=$mpki_records @alone"
   "mpki_four_c|82|$four_c +records=$mpki_records @alone"
+  "mpki_four_d|83|$itp_four_a +records=$mpki_records @alone"
+)
+
+# Predictor targets 2 to 4: indirect-target MPKI against the immediate-update reference, the same
+# run with the predictor disabled where targets depend on history, and four threads against each
+# thread alone. A disabled run takes the seed of its enabled run.
+itp_mpki_traces=(fnptr interp vdispatch threaded callbacks farcall indhist11 indhist25 indhist57
+                 indhist127 indhist285)
+itp_history_traces=(interp vdispatch threaded indhist11 indhist25 indhist57 indhist127 indhist285)
+seed=110
+for name in "${itp_mpki_traces[@]}"; do
+  tests+=("itp_mpki_$name|$seed|+prog0=$traces/$name +records=$mpki_records @itp_reference")
+  for history in "${itp_history_traces[@]}"; do
+    [ "$history" = "$name" ] &&
+      tests+=("itp_off_$name|$seed|+prog0=$traces/$name +records=$mpki_records +no_itp @itp_enabled")
+  done
+  seed=$((seed + 1))
+done
+tests+=(
+  "itp_mpki_four_a|130|$itp_four_a +records=$mpki_records @itp_alone"
+  "itp_mpki_four_b|131|$itp_four_b +records=$mpki_records @itp_alone"
+  "itp_mpki_four_c|132|$itp_four_c +records=$mpki_records @itp_alone"
 )
 
 # Reference MPKI, mispredictions and instructions of the first N lines of a trace, which are
@@ -160,6 +211,42 @@ reference_mpki() {
     NR == 2 { print $column["cond_mpki"], $column["cond_misp"], $column["instructions"]; found = 1 }
     END { exit !found }' >"$cut.ref" || return 1
   [ "$(wc -w <"$cut.ref")" = 3 ] && cat "$cut.ref"
+}
+
+# Indirect-target MPKI and mispredictions of the reference run, from its ind_misp and
+# instructions columns
+reference_itp() {
+  local base=$1 cut=$build/mpki/itp_$(basename "$1")
+  [ -n "$runner" ] || return 1
+  awk -v last="$mpki_records" '/^#/ || /^start/ { print; next }
+    /^end/ { print; exit }
+    { if (lines <= last) { print; lines++ } else { print "end", $1, 0; exit } }' \
+    "$base.btr" >"$cut.btr" || return 1
+  cp "$base.img" "$cut.img" || return 1
+  "$runner" "$cut" | awk 'NR == 1 { for (i = 1; i <= NF; i++) column[$i] = i; next }
+    NR == 2 && column["ind_misp"] && column["instructions"] {
+      misp = $column["ind_misp"]; instructions = $column["instructions"]
+      if (instructions > 0) { printf "%.4f %d %d\n", 1000 * misp / instructions, misp, instructions; found = 1 } }
+    END { exit !found }' >"$cut.ref" || return 1
+  [ "$(wc -w <"$cut.ref")" = 3 ] && cat "$cut.ref"
+}
+
+# A thread's indirect-target MPKI and mispredictions in the itp_mpki_ run of its program
+itp_run_figures() {
+  local program=$1 log=$logs/itp_mpki_$1.log
+  [ "$log" -nt "$build/obj/Vtb_top" ] || return 1
+  grep -m 1 "^itp_mpki t0 $program " "$log" | awk '{ print $4, $5 }'
+}
+
+itp_alone_mpki() {
+  local args=$1 result="" tid program value
+  for tid in 0 1 2 3; do
+    program=$(echo "$args" | grep -o "+prog$tid=[^ ]*" | sed 's/.*\///')
+    value=$(itp_run_figures "$program")
+    [ -n "$value" ] || return 1
+    result+=" +itp_alone$tid=${value% *} +itp_alone_misp$tid=${value#* }"
+  done
+  echo "$result"
 }
 
 # The single-thread MPKI of each four-thread program, from its mpki_ test
@@ -199,12 +286,38 @@ run_test() {
     fi
     args=${args/@alone/$value}
   fi
+  if [[ $args == *@itp_reference* ]]; then
+    if ! value=$(reference_itp "$(echo "$args" | sed 's/.*+prog0=\([^ ]*\).*/\1/')"); then
+      echo "FAIL the immediate-update reference run gave no indirect-target figures" >"$log"
+      printf "FAIL %-22s seed %-3s %s\n" "$name" "$seed" "no reference indirect-target MPKI" >"$logs/$name.result"
+      return
+    fi
+    read -r mpki misp _ <<<"$value"
+    args=${args/@itp_reference/+itp_ref0=$mpki +itp_ref_misp0=$misp}
+  fi
+  if [[ $args == *@itp_alone* ]]; then
+    if ! value=$(itp_alone_mpki "$args"); then
+      echo "FAIL a single-thread indirect-target MPKI run is missing" >"$log"
+      printf "FAIL %-22s seed %-3s %s\n" "$name" "$seed" "single-thread predictor MPKI missing" >"$logs/$name.result"
+      return
+    fi
+    args=${args/@itp_alone/$value}
+  fi
+  if [[ $args == *@itp_enabled* ]]; then
+    value=$(itp_run_figures "${name#itp_off_}")
+    if [ -z "$value" ]; then
+      echo "FAIL the run with the predictor enabled is missing" >"$log"
+      printf "FAIL %-22s seed %-3s %s\n" "$name" "$seed" "predictor-enabled run missing" >"$logs/$name.result"
+      return
+    fi
+    args=${args/@itp_enabled/+itp_enabled_misp0=${value#* }}
+  fi
   # shellcheck disable=SC2086
   { time timed "$name" "$build/obj/Vtb_top" +verilator+seed+"$seed" +verilator+rand+reset+2 +seed="$seed" \
     $args +verilator+coverage+file+"$logs/$name.dat" >>"$log" 2>&1; } 2>"$logs/$name.cpu"
   status=$?
   if [ $status -eq 0 ] && grep -q "^PASS " "$log"; then
-    extra=$(grep -m 1 -E "^target[123] |^returns [^ ]+ executed=|fraction|^override2 |^write wait: longest" "$log")
+    extra=$(grep -m 1 -E "^target[123] |^itp_target[1234] |^returns [^ ]+ executed=|fraction|^override2 |^write wait: longest" "$log")
     [[ $args == *measure_sweep_wait* ]] && extra=$(grep -m 1 "^sweep wait: longest" "$log")
     printf "PASS %-22s seed %-3s %s\n" "$name" "$seed" "$extra" >"$logs/$name.result"
   else
@@ -332,7 +445,17 @@ mkdir -p "$logs" "$build/mpki"
 rm -f "$build/manifest.txt"
 
 # Build
+# The BPU and the predictor share the common units, so the two file lists are merged
 model_sources=$(ls dv/model/*.cc | grep -v -e hc_model_run.cc -e selftest.cc)
+for list in rtl/hc_bpu.f rtl/hc_itp.f; do
+  if [ ! -f "$list" ]; then
+    echo "$list is missing"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+done
+design=$build/design.f
+cat rtl/hc_bpu.f rtl/hc_itp.f | awk 'NF && !seen[$0]++' >"$design"
 checkers=()
 if [ -f dv/checkers/hc_checkers.f ]; then
   checkers=(-f dv/checkers/hc_checkers.f)
@@ -363,7 +486,7 @@ echo "building testbench in $build"
 if ! timed build verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --timescale 1ns/1ps -j "$jobs" \
     --top-module tb_top -Mdir "$build/obj" -o Vtb_top "${coverage[@]}" "${compile[@]}" \
-    -f rtl/hc_bpu.f "${checkers[@]}" dv/tb/hc_tb_pkg.sv dv/tb/tb_top.sv $model_sources "${tb_extra[@]}" \
+    -f "$design" "${checkers[@]}" dv/tb/hc_tb_pkg.sv dv/tb/tb_top.sv $model_sources "${tb_extra[@]}" \
     >"$logs/build.log" 2>&1; then
   grep -m 20 -E "%Error|error:" "$logs/build.log"
   echo "build failed, see $logs/build.log"
@@ -390,8 +513,10 @@ done
 for phase in first second; do
   for entry in "${selected[@]}"; do
     IFS='|' read -r name seed args <<<"$entry"
-    [[ $args == *@alone* ]] && [ $phase = first ] && continue
-    [[ $args != *@alone* ]] && [ $phase = second ] && continue
+    second=0
+    [[ $args == *@alone* || $args == *@itp_alone* || $args == *@itp_enabled* ]] && second=1
+    [ $second = 1 ] && [ $phase = first ] && continue
+    [ $second = 0 ] && [ $phase = second ] && continue
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
     if [ "${STOP_AT_FAIL:-0}" = 1 ] && stopped=$(first_failure); then
       break 2
