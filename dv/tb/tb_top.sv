@@ -1764,7 +1764,7 @@ module tb_top;
       if (longint'(mon_usealt[4*t+:4]) != hcm_usealt(t))
         fail($sformatf("thread %0d use-alternate counter is %0d, model has %0d", t,
                        mon_usealt[4*t+:4], hcm_usealt(t)));
-    if (itp_mon_lfsr != 16'(hcm_itp_lfsr()))
+    if (!itp_off && itp_mon_lfsr != 16'(hcm_itp_lfsr()))
       fail($sformatf("predictor LFSR is %h, model has %h", itp_mon_lfsr, 16'(hcm_itp_lfsr())));
 
     if (verbose)
@@ -1834,15 +1834,17 @@ module tb_top;
                             int'(ft_slot_offset), int'(ft_slot_type), int'(ft_slot_taken)),
                   "fetch-target transfer");
 
-    // Predictor lookup, output and the BPU's use of it
-    check_model(hcm_itp_lookup(int'(itp_mon_lookup_valid), itp_mon_lookup_rows, itp_mon_lookup_tags),
-                "predictor lookup");
-    check_model(hcm_itp_predict(int'(itp_hit), longint'({itp_target, 1'b0})), "predictor output");
+    // Predictor lookup, output and the BPU's use of it. With +no_itp the model has no predictor
+    // and checks only the BPU's side, so it gets what the BPU sees.
+    if (!itp_off)
+      check_model(hcm_itp_lookup(int'(itp_mon_lookup_valid), itp_mon_lookup_rows, itp_mon_lookup_tags),
+                  "predictor lookup");
+    check_model(hcm_itp_predict(int'(bpu_itp_hit), longint'({bpu_itp_target, 1'b0})), "predictor output");
     check_model(hcm_itp_ind_override(int'(mon_ind_override_valid), int'(mon_override_tid)), "indirect override");
     if (itp_al_valid)
       check_model(hcm_itp_alloc(int'(itp_al_tid), int'(itp_al_handle), int'(itp_al_ind), int'(itp_al_ovr),
                                 longint'({itp_al_target, 1'b0})), "allocation export");
-    if (itp_mon_record_wr_en)
+    if (itp_mon_record_wr_en && !itp_off)
       check_model(hcm_itp_record(int'(itp_mon_record_wr_handle), int'(itp_mon_record_wr_valid),
                                  itp_mon_record_wr_data), "predictor record write");
 
@@ -1871,11 +1873,11 @@ module tb_top;
     if (itp_oc_valid)
       check_model(hcm_itp_outcome(int'(itp_oc_ind), int'(itp_oc_misp), longint'({itp_oc_target, 1'b0})),
                   "outcome export");
-    if (itp_mon_pkt_enqueue || itp_mon_pkt_drop)
+    if ((itp_mon_pkt_enqueue || itp_mon_pkt_drop) && !itp_off)
       check_model(hcm_itp_packet(int'(itp_mon_pkt_enqueue), int'(itp_mon_pkt_drop)),
                   "predictor write-buffer decision");
     for (int j = 0; j < 5; j++) begin
-      if (itp_mon_wr_en[j])
+      if (itp_mon_wr_en[j] && !itp_off)
         check_model(hcm_itp_write(j + 1, int'(itp_mon_wr_row[9*j+:9]), itp_mon_wr_data[64*j+:64],
                                   itp_mon_wr_mask[64*j+:64], int'(itp_mon_wr_source[2*j+:2])),
                     $sformatf("predictor T%0d write", j + 1));
@@ -2148,12 +2150,12 @@ module tb_top;
     if (int'(status & 32'h6) != (hcm_status_errors() & 6))
       fail($sformatf("STATUS error bits %b, model has %b", status[2:1], 2'(hcm_status_errors() >> 1)));
 
-    // Predictor counters. With +no_itp the BPU ignores the hits that USED counts, so USED is
-    // compared with the ports only.
+    // Predictor counters. With +no_itp the model runs no predictor, so the counters are compared
+    // with what the ports showed, and those the ports do not show are only printed.
     for (int i = 0; i < ItpCounters; i++) begin
       apb_read64(itp_counter_address(i), value, 1);
       expected = longint'(hcm_itp_counter(i)) + itp_counter_adjust[i];
-      if (value != expected && !(itp_off && i < 12 && i % 3 == 2))
+      if (value != expected && !itp_off)
         fail($sformatf("predictor %s reads %0d, model expects %0d", itp_counter_name(i), value, expected));
       if (itp_mirrored(i) && value != longint'(itp_mirror[i]))
         fail($sformatf("predictor %s reads %0d, the ports give %0d", itp_counter_name(i), value, itp_mirror[i]));
