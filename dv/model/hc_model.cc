@@ -31,12 +31,25 @@ std::string thread_name(const char *what, unsigned tid) {
 
 }  // namespace
 
+OutcomeExport indirect_outcome(const Block &block, const Outcome &outcome) {
+  ItpOutcome exported = itp_outcome(block, outcome);
+  OutcomeExport result;
+  result.valid = true;
+  result.ind = exported.ind;
+  result.misp = exported.misp;
+  result.target = itp_pc(exported.target);
+  return result;
+}
+
 Model::Model() = default;
 
+// The predictor's attachment is part of the bench, not of the reset domain
 void Model::reset() {
   bool keep_echo = echo;
+  bool keep_attached = itp_attached_;
   *this = Model();
   echo = keep_echo;
+  itp_attached_ = keep_attached;
 }
 
 bool Model::sweep_done() const {
@@ -91,6 +104,20 @@ void Model::leave(Thread &thread, size_t count, int64_t until) {
   thread.leaving.insert(thread.leaving.end(), count, until);
 }
 
+unsigned Model::lowest_free() const {
+  for (unsigned index = 0; index < kFtqEntries; index++) {
+    if (!entries_[index].held && entries_[index].free_from <= now_) return index;
+  }
+  return kFtqEntries;
+}
+
+// The predictor's registered hit and target of this cycle, 48-bit
+bool Model::predictor_hit(uint64_t &target) const {
+  ItpPrediction port = itp_attached_ ? itp_.port() : ItpPrediction();
+  target = itp_pc(port.target);
+  return port.hit;
+}
+
 void Model::protocol_error(unsigned bit) {
   errors_ |= bit;
   proto_errors_++;
@@ -138,6 +165,20 @@ int Model::cycle(int64_t number) {
   override_seen_ = false;
   tage_written_.fill(0);
   aged_rows_.clear();
+  alloc_export_ = AllocExport();
+  retire_export_ = RetireExport();
+  outcome_export_ = OutcomeExport();
+  ind_override_due_ = false;
+  ind_override_seen_ = false;
+  alloc_export_seen_ = false;
+  retire_export_seen_ = false;
+  outcome_export_seen_ = false;
+  itp_lfsr_start_ = itp_.lfsr();
+  itp_lookup_seen_ = false;
+  itp_predict_seen_ = false;
+  itp_record_seen_ = false;
+  itp_packet_seen_ = false;
+  itp_written_.fill(0);
   return result;
 }
 
@@ -155,7 +196,7 @@ int Model::age_period(unsigned period) {
 }
 
 // Pipeline work at the start of the cycle, after the control writes: the s1
-// tagged read, the s2 evaluation and the s3 override.
+// tagged read, the s2 evaluation, the s3 target and override, and the exports.
 void Model::advance() {
   if (advanced_) return;
   advanced_ = true;
@@ -167,12 +208,54 @@ void Model::advance() {
     }
   }
 
+  // s3 takes the predictor's target for a block that ends at an indirect slot
   for (unsigned tid = 0; tid < kThreads; tid++) {
-    const auto &in_flight = threads_[tid].in_flight;
-    if (!in_flight.empty() && in_flight.front().grant_cycle == now_ - 3 && in_flight.front().overridden) {
-      apply_override(tid);
+    auto &in_flight = threads_[tid].in_flight;
+    if (in_flight.empty() || in_flight.front().grant_cycle != now_ - 3) continue;
+    InFlight &block = in_flight.front();
+    bool ind = ends_indirect(block.block);
+    uint64_t target = 0;
+    if (ind && predictor_hit(target)) {
+      block.ind_override = target != block.block.next_pc;
+      block.block.next_pc = target;
     }
+    if (block.overridden || block.ind_override) apply_override(tid);
+    if (block.ind_override) {
+      ind_override_due_ = true;
+      ind_override_tid_ = tid;
+    }
+    alloc_export_ = AllocExport{true, tid, lowest_free(), ind, block.ind_override, block.block.next_pc};
   }
+
+  // Retire export in u1, outcome export in u3
+  if (!retire_exports_.empty() && retire_exports_.front().due == now_) {
+    retire_export_ = retire_exports_.front();
+    retire_exports_.pop_front();
+  }
+  if (!outcome_exports_.empty() && outcome_exports_.front().due == now_) {
+    outcome_export_ = outcome_exports_.front();
+    outcome_exports_.pop_front();
+  }
+  if (!itp_attached_) return;
+
+  // The predictor's cycle, with the s1 lookup of the block granted last cycle
+  ItpInputs inputs;
+  inputs.lookup = itp_request_valid_ && itp_request_cycle_ == now_;
+  inputs.request = itp_request_;
+  inputs.alloc = alloc_export_.valid;
+  inputs.alloc_tid = alloc_export_.tid;
+  inputs.alloc_handle = alloc_export_.handle;
+  inputs.alloc_ind = alloc_export_.ind;
+  inputs.alloc_ovr = alloc_export_.ovr;
+  inputs.alloc_target = itp_target(alloc_export_.target);
+  inputs.retire = retire_export_.valid;
+  inputs.retire_tid = retire_export_.tid;
+  inputs.retire_handle = retire_export_.handle;
+  inputs.outcome = outcome_export_.valid;
+  inputs.outcome_value = ItpOutcome{outcome_export_.ind, outcome_export_.misp, itp_target(outcome_export_.target)};
+  inputs.age_enable = itp_age_enable_;
+  inputs.age_period = itp_age_period_;
+  itp_.step(now_, inputs);
 }
 
 void Model::apply_override(unsigned tid) {
@@ -286,6 +369,9 @@ int Model::grant(unsigned tid, uint64_t pc) {
   for (unsigned table = 0; table < kTageTables; table++) {
     next_read_.rows[table] = block.block.snapshot.tage.row(table);
   }
+  itp_request_valid_ = true;
+  itp_request_cycle_ = now_ + 1;
+  itp_request_ = itp_hash(pc, tid, thread.history.folds, thread.history.path, itp_enable_);
   block.checkpoint = push_block(thread.history, block.block);
   stack_before_grant_ = thread.stack;
   thread.stack_before_grant = thread.stack;
@@ -312,10 +398,7 @@ int Model::alloc(unsigned tid, unsigned handle) {
   }
 
   // Lowest free entry
-  unsigned lowest = kFtqEntries;
-  for (unsigned index = 0; index < kFtqEntries && lowest == kFtqEntries; index++) {
-    if (!entries_[index].held && entries_[index].free_from <= now_) lowest = index;
-  }
+  unsigned lowest = lowest_free();
   if (handle != lowest) {
     return mismatch(what + " handle", lowest == kFtqEntries ? "none free" : dec(lowest), dec(handle));
   }
@@ -699,7 +782,71 @@ int Model::retire(unsigned tid, unsigned handle, unsigned count) {
   leave(thread, 1, now_ + 1);
   jobs_.push_back({entry.block, entry.outcome, now_ + 2});
   count_retire(thread.stats, entry.block, entry.outcome, count);
+
+  RetireExport retired{true, now_ + 1, tid, handle};
+  retire_exports_.push_back(retired);
+  OutcomeExport outcome = indirect_outcome(entry.block, entry.outcome);
+  outcome.due = now_ + 3;
+  outcome_exports_.push_back(outcome);
   return 0;
+}
+
+int Model::itp_ind_override(bool valid, unsigned tid) {
+  advance();
+  tid %= kThreads;
+  if (ind_override_seen_) return mismatch("indirect override", "one call per cycle", "second call");
+  ind_override_seen_ = true;
+  if (valid != ind_override_due_) {
+    return mismatch("indirect override", ind_override_due_ ? thread_name("override", ind_override_tid_) : "none",
+                    valid ? thread_name("override", tid) : "none");
+  }
+  return check(!valid || tid == ind_override_tid_, "indirect override",
+               thread_name("override", ind_override_tid_), thread_name("override", tid));
+}
+
+int Model::itp_alloc(unsigned tid, unsigned handle, bool ind, bool ovr, uint64_t target) {
+  advance();
+  tid %= kThreads;
+  target &= kVaddrMask;
+  std::string what = thread_name("itp alloc", tid);
+  if (alloc_export_seen_) return mismatch(what, "one allocation export per cycle", "second");
+  alloc_export_seen_ = true;
+  const AllocExport &expected = alloc_export_;
+  if (!expected.valid) return mismatch(what, "no allocation", "handle " + dec(handle));
+
+  int result = check(tid == expected.tid, what, thread_name("itp alloc", expected.tid), what);
+  if (!result) result = check(handle == expected.handle, what + " handle", dec(expected.handle), dec(handle));
+  if (!result) result = check(ind == expected.ind, what + " ind", dec(expected.ind), dec(ind));
+  if (!result) result = check(ovr == expected.ovr, what + " ovr", dec(expected.ovr), dec(ovr));
+  if (!result) result = check(target == expected.target, what + " target", hex(expected.target), hex(target));
+  return result;
+}
+
+int Model::itp_retire(unsigned tid, unsigned handle) {
+  advance();
+  tid %= kThreads;
+  std::string what = thread_name("itp retire", tid);
+  if (retire_export_seen_) return mismatch(what, "one retire export per cycle", "second");
+  retire_export_seen_ = true;
+  const RetireExport &expected = retire_export_;
+  if (!expected.valid) return mismatch(what, "no retire export", "handle " + dec(handle));
+  int result = check(tid == expected.tid, what, thread_name("itp retire", expected.tid), what);
+  if (!result) result = check(handle == expected.handle, what + " handle", dec(expected.handle), dec(handle));
+  return result;
+}
+
+int Model::itp_outcome(bool ind, bool misp, uint64_t target) {
+  advance();
+  target &= kVaddrMask;
+  if (outcome_export_seen_) return mismatch("itp outcome", "one outcome export per cycle", "second");
+  outcome_export_seen_ = true;
+  const OutcomeExport &expected = outcome_export_;
+  auto text = [](bool ind_bit, bool misp_bit, uint64_t pc) {
+    return "ind " + dec(ind_bit) + " misp " + dec(misp_bit) + " target " + hex(pc);
+  };
+  if (!expected.valid) return mismatch("itp outcome", "no outcome export", text(ind, misp, target));
+  return check(ind == expected.ind && misp == expected.misp && target == expected.target, "itp outcome",
+               text(expected.ind, expected.misp, expected.target), text(ind, misp, target));
 }
 
 int Model::end_cycle() {
@@ -720,6 +867,21 @@ int Model::end_cycle() {
   if (read_.valid && !read_seen_) result |= mismatch("tage read", "read", "none");
   if (override_due_ && !override_seen_) {
     result |= mismatch(thread_name("override", override_tid_), "override", "none");
+  }
+
+  // Exports to an attached predictor
+  if (itp_attached_) {
+    if (ind_override_due_ && !ind_override_seen_) {
+      result |= mismatch("indirect override", thread_name("override", ind_override_tid_), "none");
+    }
+    if (alloc_export_.valid && !alloc_export_seen_) {
+      result |= mismatch(thread_name("itp alloc", alloc_export_.tid), "handle " + dec(alloc_export_.handle), "none");
+    }
+    if (retire_export_.valid && !retire_export_seen_) {
+      result |= mismatch(thread_name("itp retire", retire_export_.tid), "handle " + dec(retire_export_.handle),
+                         "none");
+    }
+    if (outcome_export_.valid && !outcome_export_seen_) result |= mismatch("itp outcome", "outcome", "none");
   }
 
   // Buffered BTB and bimodal writes that could have gone. Any write waiting for a read makes the cycle blocked.
@@ -833,8 +995,165 @@ int Model::end_cycle() {
     }
   }
 
+  // Predictor events that did not come
+  if (itp_attached_) {
+    const ItpCycle &expected = itp_.cycle();
+    if (expected.lookup_valid && !itp_lookup_seen_) result |= mismatch("itp lookup", "valid", "none");
+    if (expected.port.hit && !itp_predict_seen_) {
+      result |= mismatch("itp predict", "hit " + hex(itp_pc(expected.port.target)), "none");
+    }
+    if (expected.record && !itp_record_seen_) {
+      result |= mismatch("itp record", "handle " + dec(expected.record_handle), "none");
+    }
+    if ((expected.enqueue || expected.drop) && !itp_packet_seen_) {
+      result |= mismatch("itp packet", expected.enqueue ? "enqueue" : "drop", "none");
+    }
+    const bool init_row = sweep_btb_seen_ && sweep_btb_rows_ - 1 < kItpRows;
+    for (unsigned table = 0; table < kItpTables; table++) {
+      std::string what = "itp write T" + dec(table + 1);
+      const ItpTableWrite &write = expected.writes[table];
+      if (write.valid && itp_written_[table] != 1 + write.source) {
+        result |= mismatch(what, "row " + dec(write.row) + " source " + dec(write.source), "none");
+      }
+      if (init_row && itp_written_[table] != 1 + kItpSourceInit) {
+        result |= mismatch(what + " sweep", "row " + dec(sweep_btb_rows_ - 1), "none");
+      }
+    }
+  }
+
   age_enable_ = next_age_enable_;
   age_period_ = next_age_period_;
+  itp_age_enable_ = next_itp_age_enable_;
+  itp_age_period_ = next_itp_age_period_;
+  return result;
+}
+
+// Predictor events
+
+int Model::itp_ctrl_write(unsigned ctrl) {
+  itp_enable_ = (ctrl & 1) != 0;
+  next_itp_age_enable_ = (ctrl & 2) != 0;
+  return 0;
+}
+
+int Model::itp_age_period(unsigned period) {
+  next_itp_age_period_ = period & 31;
+  return 0;
+}
+
+int Model::itp_lookup(bool valid, const std::array<unsigned, kItpTables> &rows,
+                      const std::array<unsigned, kItpTables> &tags) {
+  advance();
+  if (!itp_attached_) return mismatch("itp lookup", "no predictor attached", "lookup");
+  if (itp_lookup_seen_) return mismatch("itp lookup", "one per cycle", "second lookup");
+  itp_lookup_seen_ = true;
+  const ItpCycle &expected = itp_.cycle();
+  if (valid != expected.lookup_valid) {
+    return mismatch("itp lookup", expected.lookup_valid ? "valid" : "not valid", valid ? "valid" : "not valid");
+  }
+  for (unsigned table = 0; valid && table < kItpTables; table++) {
+    std::string what = "itp lookup T" + dec(table + 1);
+    if (rows[table] != expected.rows[table]) return mismatch(what + " row", dec(expected.rows[table]), dec(rows[table]));
+    if (tags[table] != expected.tags[table]) {
+      return mismatch(what + " tag", hex(uint64_t(expected.tags[table])), hex(uint64_t(tags[table])));
+    }
+  }
+  return 0;
+}
+
+int Model::itp_predict(bool hit, uint64_t target) {
+  advance();
+  target &= kVaddrMask;
+  if (itp_predict_seen_) return mismatch("itp predict", "one per cycle", "second call");
+  itp_predict_seen_ = true;
+  ItpPrediction expected = itp_attached_ ? itp_.cycle().port : ItpPrediction();
+  auto text = [](bool hit_bit, uint64_t pc) { return hit_bit ? "hit " + hex(pc) : "no hit " + hex(pc); };
+  return check(hit == expected.hit && target == itp_pc(expected.target), "itp predict",
+               text(expected.hit, itp_pc(expected.target)), text(hit, target));
+}
+
+int Model::itp_record(unsigned handle, bool valid, const std::array<uint32_t, kItpRecordWords> &data) {
+  advance();
+  if (!itp_attached_) return mismatch("itp record", "no predictor attached", "record");
+  if (itp_record_seen_) return mismatch("itp record", "one per cycle", "second record");
+  itp_record_seen_ = true;
+  const ItpCycle &expected = itp_.cycle();
+  if (!expected.record) return mismatch("itp record", "none", "handle " + dec(handle));
+  int result = check(handle == expected.record_handle, "itp record handle", dec(expected.record_handle), dec(handle));
+  if (!result) result = check(valid == expected.record_valid, "itp record valid", dec(expected.record_valid), dec(valid));
+  if (result || !valid) return result;
+
+  // Field by field, so that a mismatch names its field
+  const ItpRecord seen = itp_record_from_bits(data);
+  const ItpRecord &want = expected.record_data;
+  auto field = [&](const char *name, uint64_t good, uint64_t got) {
+    if (!result && good != got) result = mismatch(std::string("itp record ") + name, hex(good), hex(got));
+  };
+  field("EN", want.enabled, seen.enabled);
+  field("HIT", want.hits, seen.hits);
+  field("PROV", want.provider, seen.provider);
+  field("ALT", want.alternate, seen.alternate);
+  for (unsigned table = 0; table < kItpTables; table++) {
+    std::string suffix = " T" + dec(table + 1);
+    field(("IDX" + suffix).c_str(), want.index[table], seen.index[table]);
+    field(("TAG" + suffix).c_str(), want.tag[table], seen.tag[table]);
+    field(("CONF" + suffix).c_str(), want.conf[table], seen.conf[table]);
+  }
+  field("U", want.u, seen.u);
+  field("PTGT", itp_pc(want.provider_target), itp_pc(seen.provider_target));
+  field("ATGT", itp_pc(want.alternate_target), itp_pc(seen.alternate_target));
+  field("USED", itp_pc(want.used), itp_pc(seen.used));
+  field("IND", want.ind, seen.ind);
+  return result;
+}
+
+int Model::itp_packet(bool enqueued, bool dropped) {
+  advance();
+  if (!itp_attached_) return mismatch("itp packet", "no predictor attached", "packet");
+  if (itp_packet_seen_) return mismatch("itp packet", "one decision per cycle", "second decision");
+  itp_packet_seen_ = true;
+  const ItpCycle &expected = itp_.cycle();
+  auto text = [](bool enqueue, bool drop) {
+    return std::string(enqueue ? "enqueue" : drop ? "drop" : "none") + (enqueue && drop ? "+drop" : "");
+  };
+  return check(enqueued == expected.enqueue && dropped == expected.drop, "itp packet",
+               text(expected.enqueue, expected.drop), text(enqueued, dropped));
+}
+
+int Model::itp_write(unsigned table, unsigned row, uint64_t data, uint64_t mask, unsigned source) {
+  advance();
+  if (table < 1 || table > kItpTables) return mismatch("itp write", "table 1 to 5", dec(table));
+  unsigned index = table - 1;
+  std::string what = "itp write T" + dec(table);
+  std::string seen = "row " + dec(row) + " source " + dec(source);
+  if (!itp_attached_) return mismatch(what, "no predictor attached", seen);
+  if (itp_written_[index]) return mismatch(what, "one write per table per cycle", seen);
+  itp_written_[index] = 1 + source;
+
+  // Initialization sweep, row for row with the BPU's own sweep
+  if (source == kItpSourceInit) {
+    unsigned rows = itp_.init_rows(index);
+    if (rows >= kItpRows) return mismatch(what + " sweep", "no write after last row", dec(row));
+    int result = check(row == rows, what + " sweep row", dec(rows), dec(row));
+    if (!result) {
+      bool together = sweep_btb_seen_ && sweep_btb_rows_ - 1 == row;
+      result = check(together, what + " sweep row", "with the BPU sweep row",
+                     sweep_btb_seen_ ? "BPU row " + dec(sweep_btb_rows_ - 1) : "no BPU sweep row");
+    }
+    if (!result) result = check(mask == kItpEntryMask, what + " sweep mask", hex(kItpEntryMask), hex(mask));
+    if (!result) result = check(data == 0, what + " sweep data", "0x0", hex(data));
+    if (result) return result;
+    itp_.init_write(index);
+    return 0;
+  }
+
+  const ItpTableWrite &expected = itp_.cycle().writes[index];
+  if (!expected.valid) return mismatch(what, "none", seen);
+  int result = check(source == expected.source, what + " source", dec(expected.source), dec(source));
+  if (!result) result = check(row == expected.row, what + " row", dec(expected.row), dec(row));
+  if (!result) result = check(mask == expected.mask, what + " mask", hex(expected.mask), hex(mask));
+  if (!result) result = check(((data ^ expected.data) & mask) == 0, what + " data", hex(expected.data),
+                              hex(data & mask));
   return result;
 }
 

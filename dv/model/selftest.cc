@@ -1011,6 +1011,7 @@ void test_aging_rules() {
 void test_model_flow() {
   Model model;
   model.echo = false;
+  model.itp_enable(false);
   int64_t now = 0;
   sweep(model, now);
   const int64_t start = now;
@@ -1136,6 +1137,7 @@ FetchEvent taken_fetch(unsigned handle, uint64_t start_pc, unsigned offset, unsi
 void test_model_returns() {
   Model model;
   model.echo = false;
+  model.itp_enable(false);
   int64_t now = 0;
   sweep(model, now);
   const int64_t start = now;
@@ -1289,6 +1291,7 @@ void test_model_returns() {
 void test_model_credit() {
   Model model;
   model.echo = false;
+  model.itp_enable(false);
   int64_t now = 0;
   sweep(model, now);
 
@@ -1332,6 +1335,7 @@ void test_model_credit() {
 void test_model_free_timing() {
   Model model;
   model.echo = false;
+  model.itp_enable(false);
   int64_t now = 0;
   sweep(model, now);
   const int64_t start = now;
@@ -1364,6 +1368,7 @@ void test_model_free_timing() {
 void test_model_sweep_errors() {
   Model model;
   model.echo = false;
+  model.itp_enable(false);
   start_cycle(model, 0);
   EXPECT(model.btb_write(15, 1, 0, kEntryMask, true) != 0 &&
          contains(model.last_mismatch, "btb sweep row expected=0 seen=1"));
@@ -1400,6 +1405,7 @@ void test_dpi() {
   svBitVecVal init[2] = {0x55555555, 0x55555555};
   svBitVecVal tage_init[2] = {0x06C0001B, 0};
   svBitVecVal tage_full[2] = {~0u, 0xFFF};
+  svBitVecVal itp_full[2] = {~0u, ~0u};
   int result = 0;
   for (int row = 0; row < int(kSweepRows); row++) {
     result |= hcm_cycle(now++);
@@ -1407,6 +1413,9 @@ void test_dpi() {
     if (row < int(kBimRows)) result |= hcm_bim_write(row, init, full, 1);
     for (int table = 1; table <= int(kTageTables); table++) {
       result |= hcm_tage_write(table, row, tage_init, tage_full, kSourceInit);
+    }
+    for (int table = 1; row < int(kItpRows) && table <= int(kItpTables); table++) {
+      result |= hcm_itp_write(table, row, zero, itp_full, kItpSourceInit);
     }
     result |= hcm_end_cycle();
   }
@@ -1427,6 +1436,15 @@ void test_dpi() {
     if ((0x280u >> (bit % 10)) & 1) rows[bit / 32] |= 1u << (bit % 32);
   }
   EXPECT(hcm_cycle(now++) == 0 && hcm_age_period(5) == 0 && hcm_tage_read(1, rows) == 0);
+
+  // The predictor reads row 0 of every table: pc[13:5] 0x100 cancels thread 2 in bit 8.
+  // Every tag is pc[16:5] = 0x100.
+  svBitVecVal itp_rows[2] = {0, 0};
+  svBitVecVal itp_tags[2] = {0, 0};
+  for (unsigned bit = 0; bit < 60; bit++) {
+    if ((0x100u >> (bit % 12)) & 1) itp_tags[bit / 32] |= 1u << (bit % 32);
+  }
+  EXPECT(hcm_itp_lookup(1, itp_rows, itp_tags) == 0 && hcm_itp_predict(0, 0) == 0);
   EXPECT(hcm_usealt(2) == kUseAltReset && hcm_end_cycle() == 0);
 }
 
@@ -1448,6 +1466,7 @@ FlushEvent restart_at(unsigned tid, uint64_t pc) {
 void test_model_override() {
   Model model;
   model.echo = false;
+  model.itp_enable(false);
   int64_t now = 0;
   sweep(model, now);
   const int64_t start = now;
@@ -1557,6 +1576,7 @@ void test_model_override() {
 void test_model_override_repair() {
   Model model;
   model.echo = false;
+  model.itp_enable(false);
   int64_t now = 0;
   sweep(model, now);
   const int64_t start = now;
@@ -1630,6 +1650,7 @@ int age_step(Model &model, std::array<unsigned, kTageTables> &pointer, unsigned 
 void test_model_aging() {
   Model model;
   model.echo = false;
+  model.itp_enable(false);
   int64_t now = 0;
   sweep(model, now);
   int64_t cycle = now;
@@ -1728,6 +1749,7 @@ void test_model_aging() {
 void test_model_port_priority() {
   Model model;
   model.echo = false;
+  model.itp_enable(false);
   int64_t now = 0;
   sweep(model, now);
   int64_t cycle = now;
@@ -1879,6 +1901,7 @@ void test_model_port_priority() {
 void test_model_write_wait() {
   Model model;
   model.echo = false;
+  model.itp_enable(false);
   int64_t now = 0;
   sweep(model, now);
   int64_t cycle = now;
