@@ -151,7 +151,7 @@ tests+=(
   "itp_age_meet|102|$itp_mix +itp_age_period=2 +need_itp_sweeps=2 +need_itp_age_meets=3 +need_itp_age_row_meets=1"
   "itp_two_slots|103|+prog0=$cases/twoind +need_itp_two_slots=100"
   "itp_call_ras|104|+prog0=$cases/indcall +need_ind_overrides=200 +need_itp_call_returns=200"
-  "itp_apb|105|+test=itp_apb +prog0=$cases/indhot +need_itp_en_masked=20 +need_itp_write_meets=1 +need_itp_age_busy_reads=1"
+  "itp_apb|105|+test=itp_apb +prog0=$cases/indloop +need_itp_en_masked=20 +need_itp_write_meets=1 +need_itp_age_busy_reads=1"
   "itp_dropped|106|+prog0=$cases/indrand +prog1=$cases/indrand +prog2=$cases/indrand +prog3=$cases/indrand $fast +retire_gate=300 +retire_open=100 +itp_age_period=0 +need_itp_drops=1"
   "itp_override_cost|107|+prog0=$cases/indcall $fast +measure_ind_override +need_ind_overrides=200"
   "itp_throughput|108|+test=throughput +prog0=$cases/indhot +prog1=$cases/indhot +prog2=$cases/indhot +prog3=$cases/indhot $fast +wrong_resolve=0 +need_itp_hits=1000"
@@ -317,7 +317,8 @@ run_test() {
     $args +verilator+coverage+file+"$logs/$name.dat" >>"$log" 2>&1; } 2>"$logs/$name.cpu"
   status=$?
   if [ $status -eq 0 ] && grep -q "^PASS " "$log"; then
-    extra=$(grep -m 1 -E "^target[123] |^itp_target[1234] |^returns [^ ]+ executed=|fraction|^override2 |^write wait: longest" "$log")
+    extra=$(grep -m 1 -E "^itp_target[1234] " "$log" ||
+      grep -m 1 -E "^target[123] |^returns [^ ]+ executed=|fraction|^override2 |^write wait: longest" "$log")
     [[ $args == *measure_sweep_wait* ]] && extra=$(grep -m 1 "^sweep wait: longest" "$log")
     printf "PASS %-22s seed %-3s %s\n" "$name" "$seed" "$extra" >"$logs/$name.result"
   else

@@ -145,8 +145,6 @@ module tb_top;
       .rt_tid        (rt_tid),
       .rt_handle     (rt_handle),
       .rt_count      (rt_count),
-      .itp_hit       (1'b0),
-      .itp_target    (47'd0),
       .apb_psel      (apb_psel),
       .apb_penable   (apb_penable),
       .apb_pwrite    (apb_pwrite),
@@ -289,8 +287,6 @@ module tb_top;
       .rt_tid        (rt_tid),
       .rt_handle     (rt_handle),
       .rt_count      (rt_count),
-      .itp_hit       (1'b0),
-      .itp_target    (47'd0),
       .apb_psel      (apb_psel),
       .apb_penable   (apb_penable),
       .apb_pwrite    (apb_pwrite),
@@ -586,6 +582,7 @@ module tb_top;
   bit             handle_itp_hit[64];
   bit [47:0]      handle_itp_target[64];
   bit             handle_ind_override[64];
+  bit             handle_overridden[64];
   s1_prediction_t handle_s1[64];
   bit             rt_valid_delay[2];
   int             rt_tid_delay[2];
@@ -1675,6 +1672,13 @@ module tb_top;
     block.ind_override = handle_ind_override[block.handle];
     block.ras_en = lookup.ras_en;
 
+    // A block without an override is its s1 block
+    if (!handle_overridden[block.handle] &&
+        (block.taken != s1.taken || block.end_offset != s1.end_offset ||
+         (s1.next_known && block.next_pc != s1.next_pc)))
+      fail($sformatf("block %s was not overridden, the BTB and bimodal contents give end %0d taken %0d next %h",
+                     block.describe(), s1.end_offset, s1.taken, s1.next_pc));
+
     if (s1.far && block.taken && block.end_offset == s1.end_offset) begin
       if (handle_itp_hit[block.handle]) begin
         itp_far_hits++;
@@ -1707,8 +1711,14 @@ module tb_top;
     handle_itp_hit[itp_al_handle] = bpu_itp_hit;
     handle_itp_target[itp_al_handle] = {bpu_itp_target, 1'b0};
     handle_ind_override[itp_al_handle] = itp_al_ovr;
+    handle_overridden[itp_al_handle] = mon_override_valid && mon_override_tid == itp_al_tid;
     handle_s1[itp_al_handle] = s1;
-    if (s1.taken && s1.end_type == 0 && itp_al_ind) itp_end_moved++;
+    if (s1.taken && s1.end_type == 0 && itp_al_ind) begin
+      itp_end_moved++;
+      if (!handle_overridden[itp_al_handle])
+        fail($sformatf("entry %0d ends at an indirect slot, its s1 block at a branch, and it was not overridden",
+                       itp_al_handle));
+    end
   endfunction
 
   // Replay flush presented one cycle before an expected indirect override of the same thread

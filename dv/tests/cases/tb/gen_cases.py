@@ -282,11 +282,14 @@ def twin(first):
 # Indirect jumps. An address is built as lui 0x10 plus its offset from BASE, and a target chosen at
 # run time is a window base plus 32 times a small number.
 
-# One-window loop that ends in an indirect jump to itself. The exit branch is never taken before
-# the end, so it never enters the BTB, and history and path settle after eight blocks.
+# One-window loop that ends in an indirect jump to itself, its only branch, so that the backend
+# resolves one branch per block. The count going negative turns the target into the exit window.
+# The jump at offset 10 of a window with address bits 6:5 equal to 2 shifts zeros into the path, so
+# every lookup is the one after the restart, whose mispredict allocated the predictor's entry.
 INDHOT = """
-start: addi a0, zero, 3000; lui t1, 0x10; addi t1, t1, loop-BASE; .align 32
-loop: c.addi a0, -1; c.beqz a0, done; c.jr t1
+start: addi a0, zero, 3000; lui t2, 0x10; addi t2, t2, loop-BASE; .align 64
+loop: c.addi a0, -1; srli t1, a0, 63; slli t1, t1, 6; add t1, t1, t2; c.nop; c.nop; c.nop; c.jr t1
+.align 64; jal zero, done
 """
 
 # As indhot, but the jump goes to the start of the window or to its second halfword, switching
