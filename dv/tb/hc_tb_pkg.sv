@@ -121,8 +121,7 @@ package hc_tb_pkg;
     int              count;
   } record_t;
 
-  // Workload image and committed branch trace of one workload. The image holds one or more
-  // segments, each a base address and a run of halfwords in image[].
+  // Workload image and committed branch trace of one workload
   class Workload;
     string           name;
     bit [15:0]       image[$];
@@ -130,6 +129,7 @@ package hc_tb_pkg;
     longint unsigned start_pc;
     longint unsigned end_pc;
     int              end_count;
+    // Code segments: base address and position of the first halfword in image
     longint unsigned segment_base[$];
     int              segment_first[$];
 
@@ -179,20 +179,24 @@ package hc_tb_pkg;
       int    kind, rvc, taken, count, fields;
       bit [15:0] halfword;
       bit    seen_end;
+      string slashes;
+      longint unsigned address;
 
       fd = $fopen({base, ".img"}, "r");
       if (fd == 0) return {"cannot open ", base, ".img"};
       while ($fgets(line, fd) > 0) begin
-        if ($sscanf(line, "// base %h", pc) == 1) begin
-          segment_base.push_back(pc);
-          segment_first.push_back(image.size());
+        if (line.len() >= 2 && line.substr(0, 1) == "//") begin
+          if ($sscanf(line, "%s %s %h", slashes, word, address) == 3 && word == "base") begin
+            segment_base.push_back(address);
+            segment_first.push_back(image.size());
+          end
           continue;
         end
-        if (line.len() < 4 || line.substr(0, 1) == "//") continue;
+        if (line.len() < 4) continue;
         if ($sscanf(line, "%h", halfword) != 1) continue;
         if (segment_base.size() == 0) begin
-          segment_base.push_back(ImageBase);
-          segment_first.push_back(0);
+          $fclose(fd);
+          return {"halfword before the first base line in ", base, ".img"};
         end
         image.push_back(halfword);
       end
@@ -223,7 +227,7 @@ package hc_tb_pkg;
     endfunction
 
     function void relocate(longint unsigned offset);
-      foreach (segment_base[i]) segment_base[i] += offset;
+      foreach (segment_base[s]) segment_base[s] += offset;
       start_pc += offset;
       end_pc += offset;
       foreach (trace[i]) begin
@@ -234,15 +238,13 @@ package hc_tb_pkg;
 
     function bit [15:0] halfword_at(longint unsigned pc);
       longint unsigned index;
-      longint unsigned size;
-      int              position;
-      for (int i = 0; i < segment_base.size(); i++) begin
-        size = (i + 1 < segment_first.size() ? segment_first[i+1] : image.size()) - segment_first[i];
-        if (pc < segment_base[i]) continue;
-        index = (pc - segment_base[i]) >> 1;
-        if (index >= size) continue;
-        position = segment_first[i] + int'(index);
-        return image[position];
+      longint unsigned last;
+      foreach (segment_base[s]) begin
+        if (pc < segment_base[s]) continue;
+        index = segment_first[s] + ((pc - segment_base[s]) >> 1);
+        last = image.size();
+        if (s + 1 < segment_first.size()) last = segment_first[s + 1];
+        if (index < last) return image[index];
       end
       return 16'h0001;
     endfunction
