@@ -734,8 +734,8 @@ them.
        is, so an override kills exactly its thread's blocks in s1 and s2.
        An override always allocates its own block
    * - ``hc_chk_ready``
-     - ``hc_bpu_top``
-     - ``bpu_ready`` and APB response rules around reset
+     - ``hc_bpu_top`` and ``hc_itp_top``
+     - ``bpu_ready`` or ``itp_ready`` and APB response rules around reset
    * - ``hc_chk_tables``
      - ``hc_bpu_top`` and ``hc_upd``
      - No table write meets a read of its row (s0 for the BTB and bimodal,
@@ -784,12 +784,87 @@ them.
    * - ``hc_chk_provider``
      - ``hc_tage``
      - A table that hits in s2 holds an entry with the block's thread ID
+   * - ``hc_chk_itp_ports``
+     - ``hc_itp_top``
+     - ``itp_hit`` is low in reset, until ``itp_ready`` and during the
+       initialization sweep, and comes only from a valid lookup two cycles
+       earlier. A lookup is valid exactly when ``itp_lk_valid`` and
+       ``itp_ready`` are high and the sweep is not running. The outcome comes
+       exactly two cycles after its retire, an allocation and a retire never
+       name one handle in one cycle, and the record write follows the
+       allocation port while ready
+   * - ``hc_chk_itp_lookup``
+     - ``hc_itp_top`` and ``hc_itp_pred``
+     - A shadow of the five tables is kept from the write ports with their
+       masks. For every i3 lookup the checker takes the rows it read, with
+       the written entry in place of the RAM data on a same-row buffer write
+       and zero on an aging write. Every table that the record names as
+       hitting, provider or alternate holds the lookup's thread and tag and
+       a target other than zero, so no entry provides for another thread.
+       ``itp_target`` is the provider's target, or the alternate's when the
+       provider's confidence is 0, and zero without a hit. ``itp_hit`` is the
+       hit masked by the lookup's enable bit (at ``hc_itp_top`` the enable
+       bit is seen only in the record of an allocated block). The record
+       fields equal the entries read, and a valid lookup never reads a row
+       that no whole-row write has reached since reset
+   * - ``hc_chk_itp_records``
+     - ``hc_itp_top`` and ``hc_itp_rec``
+     - Each handle is armed by an allocation with the lookup's valid bit and
+       disarmed by the read of a training in the retire cycle. A training
+       comes exactly two cycles after its read, trains with a valid record
+       only when its handle was armed, and never loses an armed record. At
+       ``hc_itp_rec`` the training names the handle and thread read and
+       carries the record allocated
+   * - ``hc_chk_itp_writes``
+     - ``hc_itp_top`` and ``hc_itp_upd``
+     - The initialization sweep starts right after the internal reset, runs
+       exactly 512 cycles and writes row ``n`` of every table with zeros in
+       its cycle ``n``, and nothing else writes during it. An aging write
+       clears only ``u`` of the next row of its table, a sweep row gives its
+       port up only to a buffered write and for one cycle at most, and a
+       sweep ends after the last row of every table, within 1,024 cycles.
+       Buffered writes are whole rows. The checker keeps a lower and an upper
+       bound on the packets held: it fails a buffered write with no packet,
+       a cycle with packets and neither a buffered nor an aging write, an
+       oldest packet held back two cycles in a row, a packet still held
+       seven cycles after its enqueue, an enqueue into a full buffer and a
+       drop with room
+   * - ``hc_chk_itp_train``
+     - ``hc_itp_upd``
+     - The t3 statistics follow the training and its outcome, an allocation
+       is attempted exactly as the specification's rule says, the LFSR
+       starts at its seed and steps once per attempt, a packet needs a
+       training of a valid, enabled record with ``ind`` set in the cycle
+       before, and an aging sweep starts only after a counted training
    * - ``hc_chk_ghr``, ``hc_chk_ras``, ``hc_chk_arb``, ``hc_chk_wbuf``,
        ``hc_chk_ftq_rings``
      - their units
      - The concurrent versions of the formal properties (section Formal
        proofs), with the override restore in ``hc_chk_ghr`` and
        ``hc_chk_ras`` and the empty grant cycle in ``hc_chk_arb``
+
+The indirect-target checkers see ``hc_itp_top`` only through its ports
+and ``mon_*`` wires, and its units only through their ports. The write
+buffer's packets are not among these, so ``hc_chk_itp_writes`` keeps a
+lower and an upper bound on the packets held instead of following each
+packet. While no aging write has happened the bounds are equal and the
+buffer checks are exact. During a sweep a packet whose writes span two
+cycles makes the lower bound fall too early, so the buffer rules are
+then weaker than the specification. The checks for unknown control
+outputs in ``hc_chk_itp_ports`` can fire only in a four-state simulator,
+not in the Verilator builds.
+
+No top-level test builds ``hc_itp_top`` yet. The indirect-target
+checkers were run against ``hc_itp_top`` in a random harness outside the
+tree that keeps to the interface (lookups from 24 block contexts, one of
+them with tag 0 in T1, allocations, retires in order per thread, outcomes,
+control writes with aging periods of 2 to 1,024 trainings, and a reset in
+mid-traffic every 20,000 to 25,000 cycles). Six seeds of 200,000 cycles,
+two of 100,000 cycles that look up one block every cycle, and one of
+100,000 cycles with light traffic passed. Every property apart from the
+checks for unknown values was also made to fail once by forcing one
+observed value wrong in that harness, and each of those runs reported
+its assertion.
 
 The fold checker builds the thread's newest 640 bits from the buffer at
 ``head`` and adds them up in chunks of the fold width, so it costs a few

@@ -41,7 +41,7 @@ bind hc_bpu_top hc_chk_fetch u_chk_fetch (
 bind hc_bpu_top hc_chk_ready u_chk_ready (
     .clk        (clk),
     .rst_n      (rst_n),
-    .bpu_ready  (bpu_ready),
+    .ready      (bpu_ready),
     .apb_psel   (apb_psel),
     .apb_penable(apb_penable),
     .apb_pwrite (apb_pwrite),

@@ -10,5 +10,10 @@ package hc_chk_pkg;
   longint buffer_meetings;
   longint sweep_writes_over_buffer;
   longint rows_met_read_and_buffer;
+  longint itp_hits;
+  longint itp_alternate_targets;
+  longint itp_bypass_hits;
+  longint itp_record_trainings;
+  longint itp_sweep_meetings;
 
 endpackage

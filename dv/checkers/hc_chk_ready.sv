@@ -1,11 +1,11 @@
-// Reset, bpu_ready and APB response rules
+// Reset, ready and APB response rules
 
 // rst_n both resets the checker state and disables the properties
 /* verilator lint_off SYNCASYNCNET */
 module hc_chk_ready (
     input logic clk,
     input logic rst_n,
-    input logic bpu_ready,
+    input logic ready,
 
     input logic        apb_psel,
     input logic        apb_penable,
@@ -19,29 +19,29 @@ module hc_chk_ready (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) ready_before <= 1'b0;
-    else ready_before <= bpu_ready;
+    else ready_before <= ready;
   end
 
   ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !bpu_ready)
-  else $error("%m: bpu_ready high while rst_n is asserted");
+  assert property (@(posedge clk) !rst_n |-> !ready)
+  else $error("%m: ready high while rst_n is asserted");
 
   ready_falls_only_in_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) ready_before |-> bpu_ready)
-  else $error("%m: bpu_ready fell without a reset");
+  assert property (@(posedge clk) disable iff (!rst_n) ready_before |-> ready)
+  else $error("%m: ready fell without a reset");
 
   ready_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(bpu_ready))
-  else $error("%m: bpu_ready is unknown after reset");
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(ready))
+  else $error("%m: ready is unknown after reset");
 
   // APB
   apb_idle_until_ready :
-  assert property (@(posedge clk) !bpu_ready |-> !apb_pready)
-  else $error("%m: apb_pready high while bpu_ready is low");
+  assert property (@(posedge clk) !ready |-> !apb_pready)
+  else $error("%m: apb_pready high while ready is low");
 
   apb_no_wait_states :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bpu_ready && apb_psel && apb_penable |-> apb_pready)
+    ready && apb_psel && apb_penable |-> apb_pready)
   else $error("%m: APB access phase not completed in its first cycle");
 
   apb_read_data_known :
