@@ -57,11 +57,42 @@ Wire                        Width  Meaning
                                    bound
 ``mon_wait_blocked``        1      A write of the oldest packet or of the aging
                                    sweep waits for a read of its row
+``mon_ind_override_valid``  1      The override in s3 this cycle is an indirect
+                                   override (thread on ``mon_override_tid``)
 ``rst_sync_n``              1      Internal reset after the synchronizer
 ==========================  =====  ============================================
 
 Table ``i`` (1 to 7) of a per-table bus sits at bits ``(i-1)*W`` upward,
 with ``W`` the width of one table's field.
+
+The indirect-target predictor has wires of its own under ``hc_itp_top``.
+Table ``j`` (1 to 5) sits at bits ``(j-1)*W`` in the same way.
+
+==========================  =====  ============================================
+Wire                        Width  Meaning
+==========================  =====  ============================================
+``mon_lookup_valid``        1      The i1 lookup is valid (``itp_lk_valid``,
+                                   ready and no initialization sweep)
+``mon_lookup_rows``         45     Row read, 9 bits per table
+``mon_lookup_tags``         60     Tag compared, 12 bits per table
+``mon_record_wr_en``        1      A record is written this cycle
+``mon_record_wr_handle``    6      Its handle
+``mon_record_wr_valid``     1      The valid bit written with it
+``mon_record_wr_data``      274    The record fields (``HC_IR_*``)
+``mon_train_valid``         1      A training is in t3
+``mon_train_rec_valid``     1      Its record was valid
+``mon_wr_en``               5      Table write enables this cycle
+``mon_wr_row``              45     Rows written
+``mon_wr_data``             320    Write data, 64 bits per table
+``mon_wr_mask``             320    Write mask
+``mon_wr_source``           10     2 bits per table: 0 write buffer, 1 aging
+                                   sweep, 2 initialization sweep
+``mon_pkt_enqueue``         1      A t4 packet entered the write buffer
+``mon_pkt_drop``            1      A t4 packet was dropped
+``mon_init_busy``           1      The initialization sweep is running
+``mon_age_busy``            1      An aging sweep is running
+``mon_lfsr``                16     Allocation LFSR before this cycle's step
+==========================  =====  ============================================
 
 Event order
 -----------
@@ -72,20 +103,30 @@ specification defines their effects.
 
 #. Start of cycle. The four use-alternate counters on ``mon_usealt`` are
    compared with the model's (``hcm_usealt``). These are the values that
-   the s2 stage reads in this cycle.
+   the s2 stage reads in this cycle. The predictor's ``mon_lfsr`` is
+   compared with ``hcm_itp_lfsr``.
 #. Control-register writes, for an APB write to ``CTRL`` or
    ``AGE_PERIOD`` whose access phase is this cycle (``hcm_ctrl_write``
-   with all four ``CTRL`` bits, ``hcm_age_period``). A write without the
-   low byte strobe passes the unchanged value.
+   with all four ``CTRL`` bits, ``hcm_age_period``), then the same for the
+   predictor's registers (``hcm_itp_ctrl_write``, ``hcm_itp_age_period``).
+   A write without the low byte strobe passes the unchanged value.
 #. Tagged read of the block in s1 (``hcm_tage_read``), called in every
    cycle with ``mon_tage_rd_en`` and the seven rows.
 #. Override of the block in s3 (``hcm_override``), only in cycles with
    ``mon_override_valid``.
-#. Grant, FTQ allocation, fetch-target transfer and write-buffer decision.
-#. Table writes: BTB, bimodal, then tagged tables 1 to 7
-   (``hcm_tage_write``). The source is 2 while ``mon_sweep_busy`` is
-   high, 1 when the table's ``mon_tage_wr_age`` bit is set and 0 for a
-   buffered write.
+#. Grant, FTQ allocation and fetch-target transfer.
+#. Predictor lookup, output and indirect override in every cycle
+   (``hcm_itp_lookup``, ``hcm_itp_predict``, ``hcm_itp_ind_override``),
+   then the allocation export and the record write in the cycles that have
+   them (``hcm_itp_alloc``, ``hcm_itp_record``).
+#. Write-buffer decision and table writes: BTB, bimodal, then tagged
+   tables 1 to 7 (``hcm_tage_write``). The source is 2 while
+   ``mon_sweep_busy`` is high, 1 when the table's ``mon_tage_wr_age`` bit
+   is set and 0 for a buffered write.
+#. Predictor training: the retire and outcome exports, the write-buffer
+   decision and the table writes, T1 first (``hcm_itp_retire``,
+   ``hcm_itp_outcome``, ``hcm_itp_packet``, ``hcm_itp_write`` with the
+   source from ``mon_wr_source``).
 #. Resolve, flush, retire and end of cycle.
 
 Unit testbenches
@@ -742,6 +783,258 @@ longer judged. The others have fewer (the ``period`` loops, ``sieve``,
 printed and marked as too few to judge, and they count in
 ``mpki_suite``, which is always judged.
 
+Indirect-target predictor
+-------------------------
+
+The testbench places ``hc_itp_top`` beside ``hc_bpu_top``, with every
+``itp_*`` port connected by name and the BPU's clock and reset. The
+predictor's APB port is a second bus, driven by the same APB driver with
+a select, and it gets fresh random payloads while ``apb_psel`` is low, as
+the BPU's does. So every test of this page runs with the predictor
+attached, and the BPU's own tests above measure targets 1, 3 and 4 of
+the BPU with it. Every cycle the testbench calls the model's predictor
+checks in the order of the event list. At the end it reads the 17
+predictor counters and ``STATUS`` over APB and compares them with
+``hcm_itp_counter``.
+
+``+no_itp`` holds ``itp_hit`` and ``itp_target`` low at the BPU and calls
+``hcm_itp_enable(0)``, so the BPU runs as if no predictor were attached.
+The predictor itself still runs. The model then has no predictor, so the
+lookup, record, packet and table-write calls are left out,
+``hcm_itp_predict`` gets what the BPU sees, and the predictor's counters
+are compared with the counts seen at the ports instead of the model's
+(below). The counters that the ports do not show (``ALLOCS``,
+``ALLOC_FAIL`` and ``NO_RECORD``) are then only printed.
+
+Besides the model, the testbench checks the predictor on its own, from
+the specification:
+
+* It hashes every lookup from the ``itp_lk_*`` ports and compares the
+  rows and tags with ``mon_lookup_rows`` and ``mon_lookup_tags``.
+  ``mon_lookup_valid`` must equal ``itp_lk_valid`` outside the
+  initialization sweep once ``itp_ready`` is high.
+* It keeps a shadow of the five tables from the write observation points
+  and works out the hit and target of every lookup, with the written
+  entry on a same-cycle buffered write to the row, zeros on an aging
+  write, the zero-target rule and ``CTRL.EN`` as written over APB. Two
+  cycles later ``itp_hit`` and ``itp_target`` must agree.
+* Initialization writes clear rows 0 to 511 in order, only while
+  ``mon_init_busy`` is high. Aging writes have data 0 and a mask on bit 63
+  only, go to rows 0 to 511 of each table in order, only while
+  ``mon_age_busy`` is high, and a sweep ends within 1,024 cycles of its
+  first write. Buffered writes are whole rows.
+* The allocation export equals the FTQ allocation (``mon_alloc_*``). A
+  block that ends at an indirect slot with a hit exports the predictor's
+  target. ``itp_al_ovr`` needs an indirect end and a hit, and it comes
+  exactly with ``mon_ind_override_valid``, which needs
+  ``mon_override_valid`` of the same thread. ``itp_rt_valid`` follows a
+  retire without protocol error by one cycle with its thread and handle,
+  and ``itp_oc_valid`` follows it by two more. ``itp_ready`` equals
+  ``bpu_ready`` in every cycle.
+* In the cycle that processes a flush of a thread, neither an override
+  nor an allocation of that thread takes place.
+* The testbench works out the s1 block of every grant from BTB and
+  bimodal shadows built from the write observation points. A transferred
+  block that had no override must end where its s1 block ends, with the
+  same taken bit and, unless it ends in a return predicted from the
+  stack, the same next PC. A far slot block must go to the predictor's
+  target with a hit and to the next window without one. A block end that
+  moved from a taken branch onto an indirect slot needs an override.
+* The counters that the ports show are counted from them: ``IND`` and
+  ``MISP`` from the outcome export, ``USED`` from allocations that end at
+  an indirect slot in a cycle with ``itp_hit``, ``OVERRIDES`` from
+  ``itp_al_ovr`` and ``DROPPED`` from ``mon_pkt_drop``. An APB write to a
+  counter replaces that cycle's increment. The registers must equal these
+  counts at the end of every test.
+* A return after an indirect call that the predictor overrode, on the
+  correct path and within the stack's depth, must not be predicted as a
+  return with a wrong target while ``RAS_EN`` is set.
+
+We made two of these checks fail once to see that they can, in a build
+of the testbench with its expected values changed by hand. With swept
+entries counted as hits, ``itp_zero_tag`` stopped at cycle 1,033 on the
+output check. With counter writes that keep the cycle's increment,
+``itp_apb`` stopped on ``IND_T0``. No script repeats these runs.
+
+Programs
+~~~~~~~~
+
+``gen_cases.py`` writes the directed programs, and a ``.segment``
+directive starts an image segment of its own, as ``mktrace.py`` does for
+the far code of ``farcall``.
+
+==============  ======================================================================
+Program         Content
+==============  ======================================================================
+``indhot``      A one-window loop whose only branch is an indirect jump to itself. The
+                jump's path bits are zero, so every lookup is the one whose
+                mispredict allocated the entry and the predictor hits in every block
+``indloop``     A one-window loop whose indirect jump goes to the start of the window
+                or to its second halfword, switching every 128 iterations, so every
+                block reads the same rows and each switch retrains them
+``farjump``     Indirect jumps between two segments 8 MB apart, one way with two
+                targets told apart by the branch before it, the way back with one
+``zerotag``     An indirect jump in window ``0x10020``. Placed at ``0x2022000`` its
+                address bits 16:5 equal bits 28:17, and no branch enters the
+                history, so every thread-0 lookup of it has a zero tag in every table
+``tagejump``    A branch at offset 3 taken three times in four and an indirect jump at
+                offset 4 with two targets
+``twoind``      Two indirect jumps in one window, reached at offsets 0 and 1
+``indcall``     An indirect call with two callees, told apart by the branch before
+                it, so the predictor overrides the BTB's last target on most calls
+``indrand``     Four windows that each jump to one of the four, chosen by a linear
+                congruential sequence
+==============  ======================================================================
+
+Tests
+~~~~~
+
+Every test below is bit-exact against the model. ``$fast`` stands for
+the fast front end and retire of ``zero_bubble``, and ``mix`` for
+``indcall``, ``indrand``, ``twoind`` and ``tagejump`` on threads 0 to 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Case
+   * - ``single_vdispatch`` to ``single_indhist285``
+     - Each indirect workload alone (3,000 lines)
+     - Workloads
+   * - ``itp_four_a``, ``_b``, ``_c``
+     - ``vdispatch``, ``threaded``, ``callbacks`` and ``farcall``, then
+       ``indhist11`` to ``indhist127``, then ``indhist285``, ``fnptr``,
+       ``interp`` and ``vdispatch`` with replays, 2,000 lines each with
+       holds
+     - Workloads on four threads
+   * - ``itp_no_itp``
+     - ``itp_four_a`` with ``+no_itp``
+     - The BPU without the predictor
+   * - ``itp_handle_reuse``
+     - ``indcall`` with ``$fast``. At least 100 allocations of a handle in
+       the cycle after its retire export
+     - A retire of handle h and the earliest reallocation of h
+   * - ``itp_reset_traffic``
+     - ``mix``. After 1,500 to 3,000 cycles the test waits for an indirect
+       override and asserts ``rst_n`` 0.15 ns before the clock edge of that
+       cycle. Both ID registers are read in the first cycle of ready, and
+       the first grant must come in the first cycle without the sweep, with
+       a valid lookup in the next cycle
+     - I1, I3, a reset in mid-traffic and a lookup in the first grantable
+       cycle
+   * - ``itp_hot_loop``
+     - ``indloop`` with ``$fast``. At least 20 buffered writes to the row a
+       lookup reads in the same cycle, and ``DROPPED`` must stay 0
+     - I2, a one-window indirect loop
+   * - ``itp_far``, ``itp_far_off``
+     - ``farjump`` with the predictor (at least 100 far slot blocks with a
+       hit and 2 without) and with ``+no_itp`` (at least 100 without)
+     - I4, a far target with and without a hit
+   * - ``itp_zero_tag``
+     - ``zerotag`` at ``0x2022000``. At least 100 thread-0 lookups whose
+       zero tag meets a swept entry (tag 0, thread 0, target 0)
+     - I5
+   * - ``itp_end_moved``
+     - ``tagejump``. At least 20 blocks whose s1 block ends at the branch
+       and whose final block ends at the indirect jump
+     - A tagged override that moves the end onto an indirect slot
+   * - ``itp_flush_override``
+     - ``indcall`` and ``twoind``. Up to 40 times, when the testbench's own
+       prediction expects an indirect override of a thread in the next
+       cycle, it presents a replay of that thread's youngest block. At
+       least 20 flushes processed in the cycle of an expected indirect
+       override
+     - A flush of the thread in the cycle of an indirect override
+   * - ``itp_age_meet``
+     - ``mix`` with the predictor's ``AGE_PERIOD`` at 2. At least two
+       sweeps, three aging writes within 16 cycles of an allocation on one
+       row, and an aging write to a row read in the same cycle
+     - An aging sweep meeting an allocation
+   * - ``itp_two_slots``
+     - ``twoind``. At least 100 blocks ending at each of the two slots
+     - Two indirect slots in one window
+   * - ``itp_call_ras``
+     - ``indcall``. At least 200 indirect overrides and 200 returns after
+       an overridden call, none predicted as a return with a wrong target
+     - An indirect call overridden to a new target, return stack afterwards
+   * - ``itp_apb``
+     - ``SWEEP_BUSY`` set right after reset and polled until it clears,
+       reset values, ``PSLVERR`` with a zero read on 13 undefined
+       addresses (one unaligned) and on writes to ``ID`` and ``STATUS``,
+       strobes, unused bits, the latched high word, then ``indloop`` with
+       ``CTRL.EN`` clear for 400 cycles (at least 20 hits masked), the
+       predictor's ``AGE_PERIOD`` at 2 (``AGE_BUSY`` read set at least
+       once) and 16 writes of ``IND_T0`` during traffic, at least one of
+       them in a cycle with an increment
+     - Predictor registers
+   * - ``itp_dropped``
+     - ``indrand`` on four threads with ``$fast``, retire held for 300
+       cycles in every 400 and ``AGE_PERIOD`` at 0. At least one dropped
+       packet
+     - A dropped update
+   * - ``itp_override_cost``
+     - ``indcall`` with ``$fast``, as ``override_cost`` for the indirect
+       overrides (at least 200), printed as ``itp_target1``
+     - Predictor target 1
+   * - ``itp_throughput``
+     - ``indhot`` on four threads, the ``throughput`` measurement, at least
+       1,000 predictor hits
+     - Target 1 with the predictor hitting
+
+Targets
+~~~~~~~
+
+Indirect-target MPKI is ``1000 * MISP_T / RETIRED_T``, the predictor's
+target mispredictions over the BPU's retired instructions. The tests run
+the first 20,000 lines of a trace as ``mpki_<trace>`` does.
+
+* ``itp_mpki_<trace>`` runs ``fnptr``, ``interp`` and the indirect
+  workloads alone and compares the MPKI with the ``ind_misp`` and
+  ``instructions`` columns of ``hc_model_run`` on the same lines
+  (predictor target 2). A ratio is judged with the limits of BPU target 2
+  (5%, from 2,000 reference mispredictions), which we did not measure
+  again for indirect branches.
+* ``itp_off_<trace>`` runs the same trace on the same seed with
+  ``+no_itp`` and fails unless the predictor's run has fewer target
+  mispredictions (predictor target 3). It runs for ``interp``,
+  ``vdispatch``, ``threaded`` and the five ``indhist`` traces, whose
+  targets depend on history.
+* ``itp_mpki_four_a`` to ``_c`` run the three four-thread sets and
+  compare every thread with its ``itp_mpki_<trace>`` run (predictor
+  target 4, 20% from 500 mispredictions).
+* ``mpki_four_d`` is BPU target 3 on ``itp_four_a``.
+
+Measured on this tree with ``COVERAGE=0 JOBS=2 dv/run_tests.sh``:
+
+=============  =========  =========  ======  ===========  ====================
+Trace          Predictor  Reference  Ratio   Judged       Disabled (target 3)
+=============  =========  =========  ======  ===========  ====================
+fnptr          45.22      42.82      1.056   missed
+interp         26.19      27.48      0.953   yes          3,173 against 4,702
+farcall        40.44      40.49      0.999   yes
+vdispatch      14.92      13.50      1.105   no (1,258)   1,390 against 3,193
+callbacks      7.34       6.50       1.130   no (517)
+threaded       2.85       2.74       1.040   no (450)     468 against 7,135
+indhist11      0.25       0.25       1.000   no (32)      32 against 1,946
+indhist25      0.29       0.29       1.000   no (32)      32 against 1,048
+indhist57      0.26       0.26       1.000   no (26)      26 against 490
+indhist127     0.27       0.27       1.000   no (26)      26 against 238
+indhist285     0.30       0.30       1.000   no (28)      28 against 120
+=============  =========  =========  ======  ===========  ====================
+
+Target 4 is met where judged. The largest judged increase is
+``interp`` in ``itp_mpki_four_c`` (1.179), then ``vdispatch`` in
+``itp_mpki_four_a`` (1.140). ``threaded`` rose by 1.63 in
+``itp_mpki_four_a`` and ``indhist285`` by 1.61 in ``itp_mpki_four_c``,
+both on fewer than 500 mispredictions alone, so they are not judged.
+
+An indirect override in ``itp_override_cost`` killed two grants every
+time (1,174 for 587 overrides), and the thread was granted again in the
+override cycle after every one, so it costs two cycles as a tagged
+override does. ``itp_throughput`` gave 1.00 blocks per cycle with 11,992
+predictor hits.
+
 Bound checkers
 --------------
 
@@ -885,9 +1178,10 @@ then weaker than the specification. The checks for unknown control
 outputs in ``hc_chk_itp_ports`` can fire only in a four-state simulator,
 not in the Verilator builds.
 
-No top-level test builds ``hc_itp_top`` yet. The indirect-target
-checkers were run against ``hc_itp_top`` in a random harness outside the
-tree that keeps to the interface (lookups from 24 block contexts, one of
+Every top-level test now builds ``hc_itp_top`` beside the BPU, so these
+checkers run in all of them (section Indirect-target predictor). Before
+that, the indirect-target checkers were run against ``hc_itp_top`` in a
+random harness outside the tree that keeps to the interface (lookups from 24 block contexts, one of
 them with tag 0 in T1, allocations, retires in order per thread, outcomes,
 control writes with aging periods of 2 to 1,024 trainings, and a reset in
 mid-traffic every 20,000 to 25,000 cycles). Six seeds of 200,000 cycles,
