@@ -9,8 +9,11 @@ review of the first specification by a reviewer who had not written it
 added S3 to S10. A code review of the design before the tagged tables
 added S11 to S13, and a review of the tagged-table specification by a
 reviewer who had not written it added S14 to S16. Measurements of
-target 2 with the tagged tables added S17 and S18. The last column names
-the test or run that covers the case.
+target 2 with the tagged tables added S17 and S18. The plan for the
+indirect-target predictor, the BPU's first companion block, was reviewed
+the same way by a reviewer who had the requirements, that plan and the
+BPU's specification and interface, and I1 to I5 are its findings. The
+last column names the test or run that covers the case.
 Test names are those of ``dv/run_tests.sh``.
 
 .. list-table::
@@ -262,3 +265,66 @@ Test names are those of ``dv/run_tests.sh``.
        (specification, Training of the tagged tables).
      - ``provider_t2`` (T2 provides 789 slots), the hc_upd_tage unit test
        ``exception``, the model self-test ``tage_new_provider``
+   * - I1
+     - Reset of one block alone. The predictor's reset is asserted 0.2 ns
+       before a clock edge while the BPU's s3 block takes an indirect
+       override. Its hit flop clears within the cycle, so some BPU flops
+       take the override and others do not (the s1 and s2 blocks survive
+       and the payload names the BTB target). A reset of the BPU alone
+       likewise drops the allocation and outcome valids into the
+       predictor's buffer within the cycle.
+     - High (corrupt FTQ chain, folds and buffer)
+     - The two blocks form one clock and reset domain and share ``rst_n``.
+       A reset of one of them alone is outside the interface, and the
+       specification says so with the reason.
+     - ``itp_reset_traffic`` (``rst_n`` asserted 0.15 ns before the edge of
+       a cycle with an indirect override, with blocks of the overridden
+       thread in flight, then a lookup in the first grantable cycle),
+       bit-exact with the model
+   * - I2
+     - Training starves on a hot row. One thread loops in one window that
+       ends in ``jalr x0``, so every s1 reads the same predictor rows, and
+       a buffer that never writes a row read in the same cycle waits for
+       ever. The BPU's empty grant cycle does not count the predictor.
+     - High (liveness, dropped training)
+     - A write to the row read in the same cycle goes ahead and i2 takes
+       the written entry in place of the RAM data. Writes never wait for
+       reads. The aging sweep shares each write port through a priority
+       bit, so a buffered write waits one cycle at most.
+     - ``itp_hot_loop`` (305 buffered writes to the row read in the same
+       cycle, ``DROPPED`` 0), the testbench's output check with the
+       written entry, and the buffer bound of ``hc_chk_itp_writes``
+   * - I3
+     - Entries from before reset pass the end of the sweep. A block read in
+       the last two sweep cycles reaches s3 once hits are enabled and
+       provides a stale target, and one reads a row in the cycle it is
+       swept.
+     - High (wrong prediction, model mismatch)
+     - Each lookup carries a valid bit from i1. A lookup read before the
+       sweep's last write gives no hit and an invalid record.
+     - ``itp_reset_traffic`` (first grant in the first cycle after the
+       BPU's sweep, lookup valid in the next cycle), the
+       ``mon_lookup_valid`` check of every test, and the unit checkers of
+       the sweep. No top-level test can look up during the predictor's
+       sweep, because the BPU grants nothing before its longer sweep ends
+   * - I4
+     - Far indirect targets never reach the predictor. An indirect call
+       whose target is 8 MB away cannot be stored in the BTB, so no slot is
+       written, the block never ends at an indirect slot and the
+       predictor's target is never used.
+     - High (the predictor is useless for far calls)
+     - Region-delta code 10 marks an indirect slot whose target is out of
+       reach. The BTB keeps it, s1 ends the block with the next window as
+       its next PC, and s3 takes the predictor's target on a hit.
+     - ``itp_far`` (907 far slot blocks with a hit, 50 without) and
+       ``itp_far_off`` (1,928 without, every far jump mispredicted),
+       ``single_farcall``, ``itp_mpki_farcall`` and ``high_address_far``
+   * - I5
+     - Swept entries hit for thread 0. After the sweep an entry holds tag 0,
+       thread 0 and target 0, so a thread-0 lookup whose tag hashes to 0
+       provides address 0.
+     - Low (certain mispredict, bias against thread 0)
+     - An entry whose target is zero never hits.
+     - ``itp_zero_tag`` (1,555 thread-0 lookups whose zero tag meets a
+       swept entry, no hit), bit-exact with the model and the testbench's
+       own output check
