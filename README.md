@@ -637,12 +637,22 @@ a weakness that a test, review or probe found, with its reason.
     55 times in a row (40 of them eight at a time). The cause was not
     found. `make elab` now starts a Yosys run that dies by a signal once
     more and says so, and a second such death fails it.
-19. The indirect-target predictor port group and the far slots (region
-    delta 10) are built but not yet checked at the top level. The
-    reference model does not know far slots, and the testbench ties
-    `itp_hit` and `itp_target` low and leaves the predictor outputs
-    open. Far slots in training are checked only by the hc_upd unit
-    testbench, against its own reading of the BTB update rule, and the
-    retire export only by the hc_ftq unit testbench. No synthesis run
-    has timed the override compare, which takes `itp_target` from a
-    port.
+19. No synthesis run has timed the indirect override compare, which takes
+    `itp_target` from a port. The port group and the far slots (region
+    delta 10) are checked at the top level, with the indirect-target
+    predictor attached, in every test of `dv/run_tests.sh` (section
+    Indirect-target predictor of `doc/verification.rst`).
+20. Predictor target 2 is missed on `fnptr` (test `itp_mpki_fnptr`, a
+    known failure): indirect-target MPKI 45.22 against 42.82 for the
+    immediate-update reference, 5.6% above, which is still below the
+    49.68 of the same reference with BTB targets only. It has not been
+    analysed.
+21. A return gets a BTB slot only while its target is within the BTB's
+    reach, because the BTB update stores far targets for indirect jumps
+    and calls only, and a mispredicted return with a far target clears
+    its slot. A return that goes back to far code can then be missed
+    although the return stack holds its address. In the first 20,000
+    lines of `farcall`, 1,369 of 3,099 returns go to a target out of
+    reach, and the design and the reference run both mispredict 1,038
+    returns, none of them predicted as a return. We did not split that
+    count further.
