@@ -69,7 +69,7 @@ module tb_top;
   wire         apb_pready;
   wire         apb_pslverr;
 
-  // Indirect-target predictor port group and the predictor's own APB port
+  // Predictor port group and APB
   wire          itp_ready;
   wire          itp_lk_valid;
   wire  [  1:0] itp_lk_tid;
@@ -535,8 +535,8 @@ module tb_top;
   longint repair_idle_cycles;
   longint counter_value[15];
 
-  // Indirect-target predictor: control and counters as software sees them. The mirror follows
-  // the counters that the ports show (IND, MISP, USED, OVERRIDES and DROPPED).
+  // Predictor control and counters. The mirror counts what the ports show (IND, MISP, USED,
+  // OVERRIDES and DROPPED).
   localparam int ItpCounters = 17;
   bit [1:0] itp_ctrl_shadow = 2'b11;
   bit [4:0] itp_age_period_shadow = 5'd10;
@@ -547,8 +547,7 @@ module tb_top;
   bit       itp_apb_busy;
   longint   itp_en_clear_cycle = -1;
 
-  // Predictor tables as written, the prediction expected from each lookup and the s1 prediction
-  // of each grant, from the BTB and bimodal contents as written
+  // Predictor table shadow, expected predictions and s1 blocks
   typedef struct packed {
     logic        useful;
     logic [1:0]  conf;
@@ -622,7 +621,7 @@ module tb_top;
   int     itp_forced_left;
   longint itp_forced_last = -1000;
 
-  // Reset in mid-traffic: indirect overrides in flight, the first grantable cycle and its lookup
+  // Reset in mid-traffic
   bit     ind_override_ring[Ring];
   longint itp_reset_overrides;
   bit     after_reset;
@@ -631,7 +630,7 @@ module tb_top;
   longint first_grant_cycle = -1;
   longint itp_first_lookups;
 
-  // Indirect overrides: next grant of the thread after each
+  // Indirect override cost
   longint ind_override_cycle[4] = '{-1, -1, -1, -1};
   bit     ind_override_disturbed[4];
   longint ind_override_next_grant[OverrideBins + 1];
@@ -1284,7 +1283,7 @@ module tb_top;
     idle_itp_apb_last = itp_apb_payload;
   endfunction
 
-  // Indirect-target predictor index and tag hashes (predictor specification, Lookup)
+  // Predictor index and tag hashes
   function automatic void itp_hash(bit [1:0] tid, bit [47:1] pc, bit [237:0] fold, bit [15:0] path,
                                    output bit [44:0] rows, output bit [59:0] tags);
     bit [47:0] address = {pc, 1'b0};
@@ -1303,7 +1302,7 @@ module tb_top;
     end
   endfunction
 
-  // i1: the lookup's rows and tags from the port group, and the prediction expected in i3
+  // i1 lookup and expected prediction
   function automatic void itp_expect_lookup(bit enable);
     itp_expect_t expected;
     itp_entry_t  entry;
@@ -1366,7 +1365,7 @@ module tb_top;
     itp_expect_ring[cycle % Ring] = expected;
   endfunction
 
-  // i3: the predictor's output against the lookup of two cycles earlier
+  // i3 output check
   function automatic void itp_check_output();
     itp_expect_t expected = itp_expect_ring[(cycle - 2) % Ring];
     if (!itp_ready && itp_hit) fail("itp_hit high before itp_ready");
@@ -1378,7 +1377,7 @@ module tb_top;
     if (itp_hit) itp_hits_seen++;
   endfunction
 
-  // Table writes: sweeps in row order, allocations, and the table contents for the lookups
+  // Predictor table writes
   function automatic void itp_table_writes();
     itp_entry_t old_entry;
     itp_entry_t new_entry;
@@ -1449,7 +1448,7 @@ module tb_top;
     end
   endfunction
 
-  // Counter of a predictor register address, -1 for none
+  // Predictor counter at an address
   function automatic int itp_counter_index(bit [11:0] address);
     int offset = int'({address[11:3], 3'b0});
     if (offset >= 'h100 && offset < 'h180 && (offset - 'h100) % 32 < 24)
@@ -1495,7 +1494,7 @@ module tb_top;
     end
   endfunction
 
-  // Port group: the BPU's exports against its ports and each other, and the counter increments
+  // Port group and counter increments
   function automatic void itp_observe();
     int tid;
     foreach (itp_increment[i]) itp_increment[i] = 0;
@@ -1553,8 +1552,8 @@ module tb_top;
     retire_handle_last = retire_now.handle;
   endfunction
 
-  // s1 prediction of a granted block from the BTB and bimodal contents as written. A return
-  // predicted from the stack has no known next PC here.
+  // s1 block of a grant from the BTB and bimodal shadows. A return predicted from the stack has no
+  // known next PC here.
   function automatic s1_prediction_t s1_predict(int tid, bit [47:0] pc, lookup_t lookup);
     s1_prediction_t result;
     bit [12:0] index = {pc[15:5] ^ pc[26:16], 2'(tid)};
@@ -1663,7 +1662,7 @@ module tb_top;
     end
   endfunction
 
-  // Far slots, two indirect slots in one window and returns, at the fetch-target transfer
+  // Predictor checks at the transfer
   function automatic void itp_transfer(Block block);
     lookup_t        lookup = handle_lookup[block.handle];
     s1_prediction_t s1 = handle_s1[block.handle];
@@ -1702,8 +1701,7 @@ module tb_top;
     end
   endfunction
 
-  // Allocation export: what the predictor gave the block, and a block end that a tagged override
-  // moved from a conditional slot onto an indirect one
+  // Allocation export
   function automatic void itp_allocation();
     s1_prediction_t s1;
     if (!itp_al_valid) return;
@@ -1911,7 +1909,7 @@ module tb_top;
     end
     check_model(hcm_end_cycle(), "end of cycle");
 
-    // The predictor's output and tables against the testbench's own view of them
+    // Predictor against the testbench's own view
     itp_check_output();
     itp_expect_lookup(itp_lookup_enable);
     itp_table_writes();
@@ -1925,7 +1923,7 @@ module tb_top;
                itp_al_handle, itp_al_ind, itp_al_ovr, itp_rt_valid, itp_rt_handle, itp_oc_valid, itp_oc_ind,
                itp_oc_misp, {itp_oc_target, 1'b0}, itp_mon_wr_en, itp_mon_wr_row, itp_mon_wr_source);
 
-    // The first grantable cycle after a reset and the lookup of its block
+    // First grantable cycle after a reset
     if (after_reset && bpu_ready) begin
       if (mon_sweep_busy) sweep_seen = 1;
       else if (sweep_seen && first_grantable_cycle < 0) first_grantable_cycle = cycle;
@@ -2362,8 +2360,7 @@ module tb_top;
     if (error || value != 32'h4843_4250) fail($sformatf("ID read after reset gives %h (error %0d)", value, error));
   endtask
 
-  // Predictor registers: reset values, errors, strobes, the latched high word, CTRL.EN during
-  // traffic, and counter writes that meet an increment
+  // Predictor register test
   task automatic run_itp_apb_checks();
     bit [31:0] value;
     bit [11:0] undefined[$] = '{12'h002, 12'h010, 12'h014, 12'h0FC, 12'h118, 12'h11C, 12'h138, 12'h178,
@@ -2418,7 +2415,7 @@ module tb_top;
     apb_expect(12'h18C, 32'h0000_0055, "predictor ALLOCS live high word after another low read", 1);
     apb_write(12'h18C, 0, 4'hF, 1);
 
-    // The initialization sweep ends 512 cycles after reset
+    // End of the initialization sweep
     do begin
       apb_read(12'h00C, value, 1);
     end while (value[0] && cycle < first_ready_cycle + 2000);
@@ -2427,7 +2424,7 @@ module tb_top;
     $display("predictor sweep seen over by cycle %0d, %0d cycles after bpu_ready", sweep_end,
              sweep_end - first_ready_cycle);
 
-    // Traffic with CTRL.EN cleared for a while, then counter writes during traffic
+    // CTRL.EN and counter writes in traffic
     traffic_on = 1;
     wait_cycles(600);
     apb_write(12'h004, 32'h0000_0002, 4'hF, 1);
@@ -2442,8 +2439,7 @@ module tb_top;
     end
   endtask
 
-  // Reset of the domain in the cycle of an indirect override, then an ID read on both ports in the
-  // first cycle of ready, and a lookup in the first cycle in which a thread can be granted
+  // Domain reset during an indirect override
   task automatic run_itp_reset_checks();
     bit [31:0] value;
     bit [31:0] itp_value;
@@ -2695,7 +2691,7 @@ module tb_top;
     return 1000.0 * real'(itp_counter_value[3*tid+1]) / real'(counter_value[3*tid]);
   endfunction
 
-  // Indirect-target MPKI against a reference run, judged as the conditional MPKI is
+  // Predictor MPKI judgement
   function automatic void judge_itp(int tid, string target, string against, real reference, real limit,
                                     int min_misp, int reference_misp);
     real   mpki = itp_thread_mpki(tid);
