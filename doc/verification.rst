@@ -1035,6 +1035,37 @@ override cycle after every one, so it costs two cycles as a tagged
 override does. ``itp_throughput`` gave 1.00 blocks per cycle with 11,992
 predictor hits.
 
+The BPU's own targets, with the predictor attached, from the same run of
+the whole list (159 passed and 3 known failures):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Test
+   * - Blocks per cycle, four threads without redirects
+     - 1.00 and 1.00
+     - ``throughput``, ``throughput_hotloop``
+   * - Taken BTB hits with the successor granted in the next cycle
+     - 1,490 of 1,490
+     - ``zero_bubble``
+   * - Blocks killed per tagged override
+     - 1.999
+     - ``override_cost``
+   * - Largest judged four-thread MPKI increase
+     - 1.3% (``calls``)
+     - ``mpki_four_a`` to ``_d``
+   * - Flushes followed by the thread's next grant two cycles later
+     - 1,113 of 1,113
+     - ``repair_latency``
+   * - Flush cycles in which another thread lost a grant
+     - 0
+     - ``repair_others``
+   * - Suite MPKI against the reference
+     - 17.58 against 18.17
+     - ``mpki_suite``
+
 Bound checkers
 --------------
 
