@@ -145,7 +145,7 @@ tests+=(
   "itp_four_c|92|$itp_four_c +records=2000 $holds +replay=30"
   "itp_no_itp|93|$itp_four_a +records=2000 $holds +no_itp"
   "itp_handle_reuse|94|+prog0=$cases/indcall $fast +need_itp_reuse=100"
-  "itp_reset_traffic|95|+test=itp_reset $itp_mix +records=1500 +need_itp_reset_overrides=1 +need_itp_first_lookups=1"
+  "itp_reset_traffic|95|+test=itp_reset $itp_mix +records=1500 +need_itp_reset_overrides=1 +need_itp_first_lookups=1 +need_itp_stale_reads=100 +need_itp_stale_last=1"
   "itp_hot_loop|96|+prog0=$cases/indloop $fast +need_itp_row_meets=20 +itp_max_dropped=0"
   "itp_far|97|+prog0=$cases/farjump +need_itp_far_hits=100 +need_itp_far_misses=2"
   "itp_far_off|98|+prog0=$cases/farjump +no_itp +need_itp_far_misses=100"

@@ -71,11 +71,11 @@ module tb_top;
 
   // Predictor port group and APB
   wire          itp_ready;
-  wire          itp_lk_valid;
-  wire  [  1:0] itp_lk_tid;
-  wire  [ 47:1] itp_lk_pc;
-  wire  [237:0] itp_lk_fold;
-  wire  [ 15:0] itp_lk_path;
+  wire          bpu_lk_valid;
+  wire  [  1:0] bpu_lk_tid;
+  wire  [ 47:1] bpu_lk_pc;
+  wire  [237:0] bpu_lk_fold;
+  wire  [ 15:0] bpu_lk_path;
   wire          itp_hit;
   wire  [ 47:1] itp_target;
   wire          itp_al_valid;
@@ -106,6 +106,18 @@ module tb_top;
   bit           itp_off;
   wire          bpu_itp_hit = itp_hit && !itp_off;
   wire  [ 47:1] bpu_itp_target = itp_off ? 47'b0 : itp_target;
+
+  // Lookups of the predictor, with the testbench's own in its initialization sweep
+  logic         inject_valid = 0;
+  logic [  1:0] inject_tid = 0;
+  logic [ 47:1] inject_pc = 0;
+  logic [237:0] inject_fold = 0;
+  logic [ 15:0] inject_path = 0;
+  wire          itp_lk_valid = inject_valid || bpu_lk_valid;
+  wire  [  1:0] itp_lk_tid = inject_valid ? inject_tid : bpu_lk_tid;
+  wire  [ 47:1] itp_lk_pc = inject_valid ? inject_pc : bpu_lk_pc;
+  wire  [237:0] itp_lk_fold = inject_valid ? inject_fold : bpu_lk_fold;
+  wire  [ 15:0] itp_lk_path = inject_valid ? inject_path : bpu_lk_path;
 
   hc_bpu_top u_bpu (
       .clk           (clk),
@@ -155,11 +167,11 @@ module tb_top;
       .apb_prdata    (apb_prdata),
       .apb_pready    (apb_pready),
       .apb_pslverr   (apb_pslverr),
-      .itp_lk_valid  (itp_lk_valid),
-      .itp_lk_tid    (itp_lk_tid),
-      .itp_lk_pc     (itp_lk_pc),
-      .itp_lk_fold   (itp_lk_fold),
-      .itp_lk_path   (itp_lk_path),
+      .itp_lk_valid  (bpu_lk_valid),
+      .itp_lk_tid    (bpu_lk_tid),
+      .itp_lk_pc     (bpu_lk_pc),
+      .itp_lk_fold   (bpu_lk_fold),
+      .itp_lk_path   (bpu_lk_path),
       .itp_hit       (bpu_itp_hit),
       .itp_target    (bpu_itp_target),
       .itp_al_valid  (itp_al_valid),
@@ -621,7 +633,22 @@ module tb_top;
   int     itp_forced_left;
   longint itp_forced_last = -1000;
 
-  // Reset in mid-traffic
+  // Reset in mid-traffic. Lookups that hit before the reset are kept, and after it the testbench
+  // repeats the ones whose rows the initialization sweep has not cleared yet.
+  typedef struct {
+    bit [1:0]   tid;
+    bit [47:1]  pc;
+    bit [237:0] fold;
+    bit [15:0]  path;
+    bit [44:0]  rows;
+    bit [59:0]  tags;
+  } itp_context_t;
+  itp_context_t itp_contexts[$];
+  bit     itp_context_seen[bit [104:0]];
+  bit     itp_collect;
+  bit     itp_inject_armed;
+  longint itp_stale_reads;
+  longint itp_stale_last_reads;
   bit     ind_override_ring[Ring];
   longint itp_reset_overrides;
   bit     after_reset;
@@ -678,16 +705,16 @@ module tb_top;
       compare_port("apb_prdata", 64'(apb_prdata), 64'(gates_apb_prdata));
 
     // Predictor port group, payloads while their valid is high
-    compare_port("itp_lk_valid", 64'(itp_lk_valid), 64'(gates_itp_lk_valid));
+    compare_port("itp_lk_valid", 64'(bpu_lk_valid), 64'(gates_itp_lk_valid));
     compare_port("itp_al_valid", 64'(itp_al_valid), 64'(gates_itp_al_valid));
     compare_port("itp_rt_valid", 64'(itp_rt_valid), 64'(gates_itp_rt_valid));
     compare_port("itp_oc_valid", 64'(itp_oc_valid), 64'(gates_itp_oc_valid));
-    if (itp_lk_valid) begin
-      compare_port("itp_lk_tid", 64'(itp_lk_tid), 64'(gates_itp_lk_tid));
-      compare_port("itp_lk_pc", 64'(itp_lk_pc), 64'(gates_itp_lk_pc));
-      compare_port("itp_lk_path", 64'(itp_lk_path), 64'(gates_itp_lk_path));
+    if (bpu_lk_valid) begin
+      compare_port("itp_lk_tid", 64'(bpu_lk_tid), 64'(gates_itp_lk_tid));
+      compare_port("itp_lk_pc", 64'(bpu_lk_pc), 64'(gates_itp_lk_pc));
+      compare_port("itp_lk_path", 64'(bpu_lk_path), 64'(gates_itp_lk_path));
       for (int i = 0; i < 238; i += 64)
-        compare_port($sformatf("itp_lk_fold[%0d+:64]", i), 64'(itp_lk_fold >> i), 64'(gates_itp_lk_fold >> i));
+        compare_port($sformatf("itp_lk_fold[%0d+:64]", i), 64'(bpu_lk_fold >> i), 64'(gates_itp_lk_fold >> i));
     end
     if (itp_al_valid) begin
       compare_port("itp_al_tid", 64'(itp_al_tid), 64'(gates_itp_al_tid));
@@ -941,9 +968,58 @@ module tb_top;
     rt_tid = retire_now.tid[1:0];
     rt_handle = retire_now.handle[5:0];
     rt_count = retire_now.count[4:0];
+    inject_sweep_lookup();
     if (!idle_zero) drive_idle_payloads();
     if (!idle_zero && !apb_busy && !apb_psel) apb_idle_payload();
     if (!idle_zero && !itp_apb_busy && !itp_apb_psel) apb_idle_payload(1);
+  endfunction
+
+  // A kept lookup with a row that the sweep has not cleared before this cycle, so that the RAM
+  // still holds the entry that hit before the reset. Without one, a lookup is made up whose row and
+  // tag in one table are those of an entry left from before the reset.
+  function automatic void inject_sweep_lookup();
+    int           swept = itp_init_next_row[0];
+    int           first = itp_contexts.size() > 0 ? rng.below(itp_contexts.size()) : 0;
+    itp_context_t kept;
+    itp_entry_t   entry;
+    int           row;
+    inject_valid = 0;
+    if (!itp_inject_armed || rst_n !== 1'b1 || !itp_mon_init_busy || swept > 511 || bpu_lk_valid) return;
+    for (int k = 0; k < itp_contexts.size(); k++) begin
+      kept = itp_contexts[(first + k) % itp_contexts.size()];
+      for (int j = 0; j < 5; j++) begin
+        row = int'(kept.rows[9*j+:9]);
+        entry = itp_table[j][row];
+        if (row < swept || entry.target == 0 || entry.tid != kept.tid || entry.tag != kept.tags[12*j+:12])
+          continue;
+        inject_valid = 1;
+        inject_tid = kept.tid;
+        inject_pc = kept.pc;
+        inject_fold = kept.fold;
+        inject_path = kept.path;
+        itp_stale_reads++;
+        if (swept >= 510) itp_stale_last_reads++;
+        return;
+      end
+    end
+
+    // Made-up lookup, from the index and tag formulas with the path and other folds zero
+    for (int j = 0; j < 5; j++) begin
+      for (row = 511; row >= swept; row--) begin
+        entry = itp_table[j][row];
+        if (entry.target == 0) continue;
+        inject_valid = 1;
+        inject_tid = entry.tid;
+        inject_pc = 47'h8000;
+        inject_path = 0;
+        inject_fold = '0;
+        inject_fold[11*(j+1)+:9] = 9'(row) ^ 9'(32'h10000 >> 5) ^ 9'(32'h10000 >> 14) ^ {entry.tid, 7'b0};
+        inject_fold[77+12*(j+1)+:12] = entry.tag ^ 12'(32'h10000 >> 5) ^ 12'(32'h10000 >> 17);
+        itp_stale_reads++;
+        if (swept >= 510) itp_stale_last_reads++;
+        return;
+      end
+    end
   endfunction
 
   // Idle payloads get fresh values in every cycle, from a generator of their own so that the
@@ -1356,6 +1432,11 @@ module tb_top;
         end
       end
       if (zero_tag) itp_zero_tag_lookups++;
+      if (provider != 0 && itp_collect && itp_contexts.size() < 4096 &&
+          !itp_context_seen.exists({rows, tags})) begin
+        itp_context_seen[{rows, tags}] = 1;
+        itp_contexts.push_back('{itp_lk_tid, itp_lk_pc, itp_lk_fold, itp_lk_path, rows, tags});
+      end
       if (provider != 0 && !enable) itp_en_masked++;
       expected.hit = provider != 0 && enable;
       if (provider != 0)
@@ -2439,6 +2520,13 @@ module tb_top;
     end
   endtask
 
+  // An entry in row 510 or 511 of a table, which the sweep clears last
+  function automatic bit last_rows_held();
+    for (int j = 0; j < 5; j++)
+      if (itp_table[j][510].target != 0 || itp_table[j][511].target != 0) return 1;
+    return 0;
+  endfunction
+
   // Domain reset during an indirect override
   task automatic run_itp_reset_checks();
     bit [31:0] value;
@@ -2450,10 +2538,12 @@ module tb_top;
     longint    itp_done_cycle;
     wait_ready();
     traffic_on = 1;
+    itp_collect = 1;
     reset_cycle = cycle + rng.between(1500, 3000);
     while (cycle < reset_cycle && !backend.all_finished()) @(sample_ev);
-    while (!mon_ind_override_valid && !backend.all_finished()) @(sample_ev);
-    if (backend.all_finished()) fail("traffic ended before an indirect override after the reset point");
+    while (!(mon_ind_override_valid && last_rows_held()) && !backend.all_finished()) @(sample_ev);
+    if (backend.all_finished())
+      fail("traffic ended before an indirect override with an entry in the last two rows of a table");
 
     // The sample point of this cycle has run by now. The reset falls before the next clock edge.
     #0.05ns;
@@ -2465,6 +2555,8 @@ module tb_top;
     retire_error_first_ready = 1;
     retire_error_tid = 1;
     after_reset = 1;
+    itp_collect = 0;
+    itp_inject_armed = 1;
     fork
       apply_reset(rng.between(2, 6), 1);
       begin
@@ -2482,6 +2574,10 @@ module tb_top;
     join
     wait_ready();
     drive_junk = 0;
+    while (itp_mon_init_busy || itp_init_next_row[0] < 512) @(sample_ev);
+    itp_inject_armed = 0;
+    $display("%0d lookups that hit before the reset repeated on rows not yet swept, %0d in the last two sweep cycles",
+             itp_stale_reads, itp_stale_last_reads);
     if (done_cycle != first_ready_cycle || itp_done_cycle != first_ready_cycle)
       fail($sformatf("ID reads completed in cycles %0d and %0d, ready rose in cycle %0d", done_cycle,
                      itp_done_cycle, first_ready_cycle));
@@ -2733,6 +2829,9 @@ module tb_top;
     require("need_itp_reuse", itp_fast_reuse, "handles allocated again in the cycle after their retire export");
     require("need_itp_reset_overrides", itp_reset_overrides, "indirect overrides in flight at the reset");
     require("need_itp_first_lookups", itp_first_lookups, "lookups of the first block granted after a reset");
+    require("need_itp_stale_reads", itp_stale_reads, "lookups of stale rows during the initialization sweep");
+    require("need_itp_stale_last", itp_stale_last_reads,
+            "lookups of stale rows in the last two initialization sweep cycles");
     require("need_itp_row_meets", itp_row_meets, "buffered predictor writes to the row a lookup reads");
     require("need_itp_age_row_meets", itp_age_row_meets, "aging writes to the row a lookup reads");
     require("need_itp_far_hits", itp_far_hits, "far slot blocks with a predictor hit");
