@@ -302,11 +302,13 @@ Test names are those of ``dv/run_tests.sh``.
      - High (wrong prediction, model mismatch)
      - Each lookup carries a valid bit from i1. A lookup read before the
        sweep's last write gives no hit and an invalid record.
-     - ``itp_reset_traffic`` (first grant in the first cycle after the
-       BPU's sweep, lookup valid in the next cycle), the
-       ``mon_lookup_valid`` check of every test, and the unit checkers of
-       the sweep. No top-level test can look up during the predictor's
-       sweep, because the BPU grants nothing before its longer sweep ends
+     - ``itp_reset_traffic``: during the initialization sweep after a reset
+       in mid-traffic, the testbench drives a lookup into the predictor in
+       every cycle whose row still holds an entry that hits (512 of them,
+       one in the last two sweep cycles), and none may hit. Then the first
+       grant comes in the first cycle after the BPU's sweep, with a valid
+       lookup in the next cycle. The ``mon_lookup_valid`` check of every
+       test
    * - I4
      - Far indirect targets never reach the predictor. An indirect call
        whose target is 8 MB away cannot be stored in the BTB, so no slot is

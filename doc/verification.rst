@@ -797,6 +797,10 @@ checks in the order of the event list. At the end it reads the 17
 predictor counters and ``STATUS`` over APB and compares them with
 ``hcm_itp_counter``.
 
+Only in ``itp_reset_traffic`` does the testbench drive lookups of its
+own into the predictor (below). Otherwise the predictor's lookup inputs
+are the BPU's.
+
 ``+no_itp`` holds ``itp_hit`` and ``itp_target`` low at the BPU and calls
 ``hcm_itp_enable(0)``, so the BPU runs as if no predictor were attached.
 The predictor itself still runs. The model then has no predictor, so the
@@ -917,10 +921,16 @@ the fast front end and retire of ``zero_bubble``, and ``mix`` for
      - A retire of handle h and the earliest reallocation of h
    * - ``itp_reset_traffic``
      - ``mix``. After 1,500 to 3,000 cycles the test waits for an indirect
-       override and asserts ``rst_n`` 0.15 ns before the clock edge of that
-       cycle. Both ID registers are read in the first cycle of ready, and
-       the first grant must come in the first cycle without the sweep, with
-       a valid lookup in the next cycle
+       override while row 510 or 511 of a table holds an entry, and asserts
+       ``rst_n`` 0.15 ns before the clock edge of that cycle. Both ID
+       registers are read in the first cycle of ready. In every cycle of
+       the predictor's initialization sweep the testbench drives a lookup
+       of its own into the predictor (the BPU has none then) whose row in
+       some table still holds an entry that hits, a lookup that hit before
+       the reset where one fits, or else one made up from the hash formulas.
+       At least 100 such lookups, one of them in the last two sweep cycles,
+       must give no hit. The first grant must come in the first cycle
+       without the BPU's sweep, with a valid lookup in the next cycle
      - I1, I3, a reset in mid-traffic and a lookup in the first grantable
        cycle
    * - ``itp_hot_loop``
