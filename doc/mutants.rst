@@ -792,5 +792,245 @@ Mutants
      - data
      - ``dv/unit/updt/run.sh``
      - killed
+   * - M049
+     - rtl/core/hc_itp_pred.v
+     - 243
+     - ``lookup_valid_i3 <= 1'b0;``
+     - ``lookup_valid_i3 <= 1'b1;``
+     - control
+     - ``dv/run_tests.sh 'itp_call_ras|itp_hot_loop|itp_apb|itp_reset_traffic|itp_age_meet|itp_four_a'``
+     - not run
+   * - M050
+     - rtl/core/hc_itp_pred.v
+     - 199
+     - ``provider_select_i2    = {TABLES{1'b0}};``
+     - ``provider_select_i2    = {TABLES{1'b1}};``
+     - control
+     - ``dv/run_tests.sh 'itp_call_ras|itp_hot_loop|itp_apb|itp_reset_traffic|itp_age_meet|itp_four_a'``
+     - not run
+   * - M051
+     - rtl/core/hc_itp_pred.v
+     - 173
+     - ``tid_i2    <= {HC_TID_W{1'b0}};``
+     - ``tid_i2    <= {HC_TID_W{1'b1}};``
+     - data
+     - ``dv/run_tests.sh 'itp_call_ras|itp_hot_loop|itp_apb|itp_reset_traffic|itp_age_meet|itp_four_a'``
+     - not run
+   * - M052
+     - rtl/core/hc_itp_pred.v
+     - 209
+     - ``alternate_target_i2 = {TGT_W{1'b0}};``
+     - ``alternate_target_i2 = {TGT_W{1'b1}};``
+     - data
+     - ``dv/run_tests.sh 'itp_call_ras|itp_hot_loop|itp_apb|itp_reset_traffic|itp_age_meet|itp_four_a'``
+     - not run
+   * - M053
+     - rtl/core/hc_itp_pred.v
+     - 176
+     - ``bypass_i2 <= {TABLES{1'b0}};``
+     - ``bypass_i2 <= {TABLES{1'b1}};``
+     - data
+     - ``dv/run_tests.sh 'itp_call_ras|itp_hot_loop|itp_apb|itp_reset_traffic|itp_age_meet|itp_four_a'``
+     - not run
+   * - M054
+     - rtl/core/hc_itp_hash.v
+     - 31
+     - ``assign fold_reduced = fold_index[IDX_W-1:0] ^ {{(IDX_W - FOLD_HIGH_W) {1'b0}}, fold_index[HC_FOLD_IDX_W-1:IDX_W]};``
+     - ``assign fold_reduced = fold_index[IDX_W-1:0] ^ {{(IDX_W - FOLD_HIGH_W) {1'b1}}, fold_index[HC_FOLD_IDX_W-1:IDX_W]};``
+     - data
+     - ``dv/run_tests.sh 'itp_call_ras|itp_hot_loop|itp_apb|itp_reset_traffic|itp_age_meet|itp_four_a'``
+     - not run
+   * - M055
+     - rtl/core/hc_itp_rec.v
+     - 98
+     - ``record_valid <= {HANDLES{1'b0}};``
+     - ``record_valid <= {HANDLES{1'b1}};``
+     - control
+     - ``dv/run_tests.sh 'itp_call_ras|itp_hot_loop|itp_apb|itp_reset_traffic|itp_age_meet|itp_four_a'``
+     - not run
+   * - M056
+     - rtl/core/hc_itp_rec.v
+     - 101
+     - ``| (alloc_select & {HANDLES{lookup_valid_i3}});``
+     - ``| (alloc_select | {HANDLES{lookup_valid_i3}});``
+     - data
+     - ``dv/run_tests.sh 'itp_call_ras|itp_hot_loop|itp_apb|itp_reset_traffic|itp_age_meet|itp_four_a'``
+     - not run
+   * - M057
+     - rtl/core/hc_itp_regs.v
+     - 183
+     - ``if (!rst_n) begin``
+     - ``if (!(!rst_n)) begin``
+     - control
+     - ``dv/run_tests.sh 'itp_call_ras|itp_hot_loop|itp_apb|itp_reset_traffic|itp_age_meet|itp_four_a'``
+     - not run
+   * - M058
+     - rtl/core/hc_itp_regs.v
+     - 84
+     - ``1:       counter_offset = thread_base + HC_ITP_REG_MISP;``
+     - ``0:       counter_offset = thread_base + HC_ITP_REG_MISP;``
+     - data
+     - ``dv/run_tests.sh 'itp_call_ras|itp_hot_loop|itp_apb|itp_reset_traffic|itp_age_meet|itp_four_a'``
+     - not run
+   * - M059
+     - rtl/core/hc_itp_top.v
+     - 148
+     - ``if (!rst_sync_n) begin``
+     - ``if (!(!rst_sync_n)) begin``
+     - control
+     - ``dv/run_tests.sh 'itp_call_ras|itp_hot_loop|itp_apb|itp_reset_traffic|itp_age_meet|itp_four_a'``
+     - not run
+   * - M060
+     - rtl/core/hc_itp_upd.v
+     - 113
+     - ``end else if (alloc_attempt_t3) begin``
+     - ``end else if (!(alloc_attempt_t3)) begin``
+     - control
+     - ``dv/unit/itpupd/run.sh``
+     - not run
+   * - M061
+     - rtl/core/hc_itp_upd.v
+     - 111
+     - ``if (!rst_n) begin``
+     - ``if (!(!rst_n)) begin``
+     - control
+     - ``dv/unit/itpupd/run.sh``
+     - not run
+   * - M062
+     - rtl/core/hc_itp_upd.v
+     - 100
+     - ``assign stat_ind_t3        = train_t3 & oc_ind;``
+     - ``assign stat_ind_t3        = train_t3 | oc_ind;``
+     - data
+     - ``dv/unit/itpupd/run.sh``
+     - not run
+   * - M063
+     - rtl/core/hc_itp_upd_train.v
+     - 129
+     - ``if (base_conf != CONF_MAX) conf_next = base_conf + 1'b1;``
+     - ``if (base_conf != CONF_MAX) conf_next = base_conf - 1'b1;``
+     - control
+     - ``dv/unit/itpupd/run.sh``
+     - not run
+   * - M064
+     - rtl/core/hc_itp_upd_train.v
+     - 137
+     - ``if (provider_right & ~alternate_right) useful_next = 1'b1;``
+     - ``if (provider_right | ~alternate_right) useful_next = 1'b1;``
+     - control
+     - ``dv/unit/itpupd/run.sh``
+     - not run
+   * - M065
+     - rtl/core/hc_itp_upd_train.v
+     - 99
+     - ``provider_tag  = {TAG_W{1'b0}};``
+     - ``provider_tag  = {TAG_W{1'b1}};``
+     - data
+     - ``dv/unit/itpupd/run.sh``
+     - not run
+   * - M066
+     - rtl/core/hc_itp_upd_train.v
+     - 144
+     - ``& (~target_match | (base_conf != CONF_MAX) | (useful_next != base_useful));``
+     - ``& (~target_match | (base_conf != CONF_MAX) | (useful_next == base_useful));``
+     - data
+     - ``dv/unit/itpupd/run.sh``
+     - not run
+   * - M067
+     - rtl/core/hc_itp_upd_recent.v
+     - 55
+     - ``end else if (push_valid) begin``
+     - ``end else if (!(push_valid)) begin``
+     - control
+     - ``dv/unit/itpupd/run.sh``
+     - not run
+   * - M068
+     - rtl/core/hc_itp_upd_recent.v
+     - 75
+     - ``assign match[held] = record_valid[held] & (record_row[held*ROW_W+:ROW_W] == lookup_row);``
+     - ``assign match[held] = record_valid[held] | (record_row[held*ROW_W+:ROW_W] == lookup_row);``
+     - data
+     - ``dv/unit/itpupd/run.sh``
+     - not run
+   * - M069
+     - rtl/core/hc_itp_upd_wbuf.v
+     - 96
+     - ``head_ptr <= head_ptr + 1'b1;``
+     - ``head_ptr <= head_ptr - 1'b1;``
+     - control
+     - ``dv/unit/itpupd/run.sh``
+     - not run
+   * - M070
+     - rtl/core/hc_itp_upd_wbuf.v
+     - 115
+     - ``slot_pending <= slot_pending & ~buffer_go;``
+     - ``slot_pending <= slot_pending | ~buffer_go;``
+     - data
+     - ``dv/unit/itpupd/run.sh``
+     - not run
+   * - M071
+     - rtl/core/hc_itp_upd_age.v
+     - 47
+     - ``end else if (counting) begin``
+     - ``end else if (!(counting)) begin``
+     - control
+     - ``dv/unit/itpupd/run.sh``
+     - not run
+   * - M072
+     - rtl/core/hc_itp_upd_age.v
+     - 76
+     - ``row_pointer[table_index*ROW_W+:ROW_W] <= pointer + 1'b1;``
+     - ``row_pointer[table_index*ROW_W+:ROW_W] <= pointer + 1'b0;``
+     - data
+     - ``dv/unit/itpupd/run.sh``
+     - not run
+   * - M073
+     - rtl/core/hc_bpu_top.v
+     - 784
+     - ``assign mon_ind_override_valid = alloc_valid_s3 && ind_override_s3;``
+     - ``assign mon_ind_override_valid = alloc_valid_s3 || ind_override_s3;``
+     - control
+     - ``dv/run_tests.sh 'itp_far|itp_call_ras|itp_end_moved|itp_flush_override|itp_four_a|four_thread_a'``
+     - not run
+   * - M074
+     - rtl/core/hc_bpu_top.v
+     - 736
+     - ``oc_ind_u3    <= 1'b0;``
+     - ``oc_ind_u3    <= 1'b1;``
+     - data
+     - ``dv/run_tests.sh 'itp_far|itp_call_ras|itp_end_moved|itp_flush_override|itp_four_a|four_thread_a'``
+     - not run
+   * - M075
+     - rtl/core/hc_tage.v
+     - 454
+     - ``assign ovr_valid_s3 = alloc_valid_s3 && (override_s3 || ind_override_s3);``
+     - ``assign ovr_valid_s3 = alloc_valid_s3 && (override_s3 && ind_override_s3);``
+     - control
+     - ``dv/run_tests.sh 'itp_far|itp_call_ras|itp_end_moved|itp_flush_override|itp_four_a|four_thread_a'``
+     - not run
+   * - M076
+     - rtl/core/hc_upd_pkt.v
+     - 87
+     - ``| (region_diff == {{(REGION_W-1){1'b0}}, 1'b1})``
+     - ``| (region_diff != {{(REGION_W-1){1'b0}}, 1'b1})``
+     - data
+     - ``dv/unit/upd/run.sh``
+     - not run
+   * - M077
+     - rtl/core/hc_upd_pkt.v
+     - 138
+     - ``& (found_bits[HC_SLOT_TGT_LSB+:HC_SLOT_TGT_W] == stored_bits);``
+     - ``& (found_bits[HC_SLOT_TGT_LSB+:HC_SLOT_TGT_W] != stored_bits);``
+     - data
+     - ``dv/unit/upd/run.sh``
+     - not run
+   * - M078
+     - rtl/core/hc_bpu_top.v
+     - 734
+     - ``if (!rst_sync_n) begin``
+     - ``if (!(!rst_sync_n)) begin``
+     - control
+     - ``dv/run_tests.sh 'itp_far|itp_call_ras|itp_end_moved|itp_flush_override|itp_four_a|four_thread_a'``
+     - not run
 
 .. mutant table end

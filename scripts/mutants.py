@@ -23,7 +23,8 @@ TABLE_NOTE = "# Deliberate test bugs: one-line RTL faults, applied only to copie
 SEED_TEXT = b"hogchoker-bpu mutant draw"
 MAX_WAIVERS = 2
 PASSING = ("killed", "equivalent", "waived")
-UNIT_TESTS = {"hc_ftq": "dv/unit/ftq/run.sh", "hc_upd": "dv/unit/upd/run.sh", "hc_ghr": "dv/unit/ghr/run.sh"}
+UNIT_TESTS = {"hc_ftq": "dv/unit/ftq/run.sh", "hc_upd": "dv/unit/upd/run.sh", "hc_ghr": "dv/unit/ghr/run.sh",
+              "hc_itp_upd": "dv/unit/itpupd/run.sh"}
 TOP_COMMAND = re.compile(r"^dv/run_tests\.sh '([\w|]+)'$")
 
 # Output of a test run that stopped for a reason other than the fault: a
