@@ -26,19 +26,24 @@ testbench SystemVerilog with a C++ reference model, and the target is ASAP7 at
 
 ## Release 1.0
 
-This tree is release 1.0. It holds the RTL of all eight units and the top
-level, the reference model with its testbenches and traces, the formal proofs,
-the sign-off scripts, the register header and the documents. Every feature
-below runs at the top level, bit-exact against the reference model. Targets
-1, 3 and 4 are met, and target 2 is met over the whole trace suite but missed
-on two traces (Known issue 1).
+Release 1.0 is the BPU alone, in the tree whose last commit is "README for
+release 1.0 with one results table". It holds the RTL of all eight units and
+the top level, the reference model with its testbenches and traces, the
+formal proofs, the sign-off scripts, the register header and the documents.
+Every feature below runs at the top level, bit-exact against the reference
+model. Targets 1, 3 and 4 are met, and target 2 is met over the whole trace
+suite but missed on two traces (Known issue 1).
 
-Sign-off passed on the RTL of this tree. `make synth` leaves +964.3 ps of
+Sign-off passed on the RTL of release 1.0. `make synth` left +964.3 ps of
 setup slack on the full-size design, and `make gates` and `make gates-top`
-pass on its netlist. `syn/pnr.sh`, the unit half of `make pnr`, routed every
+passed on its netlist. `syn/pnr.sh`, the unit half of `make pnr`, routed every
 unit at the sizes of `syn/pnr.mk` with no DRC violation and no negative slack,
 each in a run of its own (Known issue 6). `.ci/run` passed on a clean clone
 with an empty `HOME` in 28 min 24 s.
+
+This tree adds the indirect-target predictor (section Indirect-target
+predictor) and the BPU's port group for it. Of the sign-off runs, only
+`make synth` was repeated on this tree (Known issue 19).
 
 ## Features
 
@@ -69,6 +74,56 @@ with an empty `HOME` in 28 min 24 s.
   cycle, useful-bit aging that shares each tagged table's write port with the
   buffer through a priority bit, and an initialization sweep.
 - APB4 register block with enables, status and 64-bit counters.
+
+## Indirect-target predictor
+
+hc_itp is the first companion block. It predicts the targets of indirect
+jumps and calls with five tagged target tables in the style of ITTAGE and
+hands its target to the BPU in s3, where it replaces the BTB target of a
+block that ends at an indirect slot. It keeps no history of its own, because
+it hashes the BPU's folded and path histories, which the BPU repairs on every
+flush. It shares the BPU's clock and reset and trains on the blocks the BPU
+retires.
+
+```
+  BPU s1 lookup --> i1 hash, 5 x 512 x 64 tables --> i2 tag and thread compare,
+  (thread, PC,      (write of the same cycle        provider, alternate,
+   folds, path)      bypassed into i2)               confidence --> hit, target --> BPU s3
+  BPU s3 allocation --> 64 per-handle records (lookup, used target)
+  BPU u1 retire, u3 outcome --> t1 record read --> t3 training --> t4 four-packet buffer
+                                                   (4 recent writes   --> table write ports,
+                                                    per table, LFSR)      shared with aging
+```
+
+- Five tagged tables of 512 entries (47-bit target, 12-bit tag, 2-bit
+  thread ID, 2-bit confidence, useful bit), hashed from the BPU's folds of
+  its tagged tables 2 to 6 (11 to 285 bits of history), path, PC and thread.
+- Provider and alternate with a confidence rule, a zero-target miss so that
+  a swept entry never provides, and a same-row bypass, so that table writes
+  never wait for lookups.
+- Training at retire from per-handle records, with recent-write records,
+  allocation on a wrong target with an LFSR choice, a four-packet write
+  buffer whose writes wait at most one cycle for the aging sweep, a
+  512-cycle initialization sweep, and an APB4 register block with enables
+  and 64-bit counters (`sw/hc_itp_regs.h`).
+- In the BPU: the lookup, allocation, retire and outcome exports, the
+  indirect override in s3 (one override with a TAGE override, two cycles),
+  and far slots (region delta 10) for indirect targets out of the BTB's
+  reach.
+
+| Figure | Value | Target | Measured by |
+|---|---|---|---|
+| Blocks killed per indirect override, and threads granted again in the override cycle | 2.000 (587 overrides), and 587 of 587 | 2 cycles (predictor target 1) | `make test`, `itp_override_cost` |
+| Predicted blocks per cycle, four threads, predictor hitting | 1.00 | at least 0.95 (predictor target 1) | `make test`, `itp_throughput` |
+| Indirect-target MPKI against the immediate-update reference, judged traces | interp 0.953, farcall 0.999, fnptr 1.056 (missed) | at most 5% above (predictor target 2) | `make test`, `itp_mpki_<trace>` |
+| Target mispredictions with the predictor against without it, history traces | fewer on all eight (threaded 468 against 7,135) | fewer (predictor target 3) | `make test`, `itp_off_<trace>` |
+| Largest four-thread indirect MPKI increase, judged threads | 17.9% (interp) | at most 20% (predictor target 4) | `make test`, `itp_mpki_four_a` to `_c` |
+| Worst setup slack at 3.0 ns, slow corner, no wires | +506.6 ps, total negative slack 0 | no negative slack | `make synth` (hc_itp_top) |
+| Layout, whole block | not finished: +104.7 ps of setup slack at global routing, detailed routing stopped in its first pass (Known issue 20) | no DRC, no negative slack | `syn/pnr.sh` (hc_itp_top) |
+
+The per-trace table and the method are in the verification plan, section
+Indirect-target predictor, and the predictor's specification and interface
+in `doc/itp_spec.rst` and `doc/itp_interface.rst`.
 
 ## Building and testing
 
@@ -159,3 +214,13 @@ review or probe found, with its reason.
 16. Toggle coverage is gated only for the modules that are mostly continuous logic, and the BTB window-loop exclusions are checked only by the hc_upd unit testbench, because the top-level `window_loop` program holds only conditional branches (verification plan, section Coverage).
 17. The mutant table departs from its rule twice, because its first run started before the table was committed and two rows changed their test after the draw (Mutant campaign, sections Survivors and Rows of the BTB and return-stack units).
 18. Yosys 0.69 with slang died once by SIGSEGV in `make elab` for a cause not found, so `make elab` reruns Yosys once after a death by signal (Hogchoker-BPU sign-off, section Continuous integration).
+19. Of the sign-off runs only `make synth` was repeated after the predictor port group changed hc_bpu_top, hc_tage, hc_btb_slots, hc_upd_pkt and hc_ftq, so `make gates`, `make gates-top` and the layouts of the changed units stand on release 1.0, and the predictor has had no gate-level run (Hogchoker-BPU sign-off, section Synthesis).
+20. The predictor's layout is not finished after one attempt, because detailed routing of the whole block (about 41,000 cells and 25 macros) reached 30% of its first pass in 21 minutes at 15.9 GB with 10,074 violations and was stopped to free the machine; global routing had given +104.7 ps of setup slack at the slow corner (Hogchoker-BPU sign-off, section Place and route).
+21. Predictor target 2 is missed on `fnptr` (ratio 1.056, known failure `itp_mpki_fnptr`) after one attempt, and the gap has not been analysed (verification plan, section Indirect-target predictor).
+22. Most predictor target 2 and 4 ratios are not judged, because the indirect traces give fewer reference mispredictions than the BPU's judging limits, which were reused without being measured again for indirect branches. Unjudged, vdispatch (1.105) and callbacks (1.130) would miss target 2, and threaded (1.63) and indhist285 (1.61) target 4 (verification plan, section Indirect-target predictor).
+23. Returns into far code are missed although the return stack holds their address, because a return gets a BTB slot only while its target is in reach (1,038 of 3,099 returns of `farcall` mispredicted by design and reference alike) (verification plan, section Indirect-target predictor).
+24. Dispatch-heavy code with little conditional history is poorly separated, because the predictor's index takes only nine path bits and its tag none (the reference run mispredicts 62% of the indirect branches of `interp`) (indirect-target predictor specification, section Lookup).
+25. The hc_itp_upd unit testbench and its reference were written by the designer of the unit, so they are not independent of it, unlike the model and the top-level testbench (verification plan, section Indirect-target predictor).
+26. The predictor's write-buffer checker follows only bounds on the packets held, because the packets are not observable, so during an aging sweep its buffer rules are weaker than the specification (verification plan, section Bound checkers).
+27. Mutants M055 and M056 (record valid bits) pass every top-level test, because the BPU never retires a handle twice or before allocating it, so only the record proof kills them (Mutant campaign).
+28. The two-core CI time with the predictor was not measured, and of the predictor's proofs only the record proof is in `make formal` (Hogchoker-BPU sign-off, section Continuous integration).
