@@ -1130,7 +1130,14 @@ The same properties run in simulation as concurrent assertions in
 ``hc_chk_tage.sv`` and the ``hc_chk_wait`` block of
 ``hc_chk_train.sv``), bound into ``hc_ghr``, ``hc_ras``,
 ``hc_upd_wbuf``, ``hc_arb`` and ``hc_ftq``, so every top-level test
-checks them in real traffic.
+checks them in real traffic. The indirect-target jobs have theirs in
+``hc_chk_itp_lookup.sv``, ``hc_chk_itp_records.sv`` and
+``hc_chk_itp_writes.sv``, bound into ``hc_itp_pred``, ``hc_itp_rec`` and
+``hc_itp_upd``.
+
+The indirect-target harnesses read only the ports of their unit, so
+where k-induction would need internal state to rule out unreachable
+states, they are proved by abc pdr instead.
 
 .. list-table::
    :header-rows: 1
@@ -1212,9 +1219,61 @@ checks them in real traffic.
      - smtbmc bitwuzla
      - unbounded (induction, 4)
      - 5 min 18 s (four threads), 1 min 57 s (two)
+   * - ``itp_pred``
+     - At full size, with every table RAM replaced by a stand-in that
+       reads out the data XOR mask written to it in the cycle before, so
+       that each entry compared in i2 is free and known to the harness. A
+       write to the row read in the i1 cycle gives the written entry, or
+       zero for an aging write. Every table that the i3 lookup fields name
+       as hitting, provider or alternate holds the lookup's thread and tag
+       and a target other than zero, and ``itp_hit`` is never high without
+       such a table. ``itp_hit`` is the hit masked by the enable bit,
+       ``itp_target`` is the provider's target, or the alternate's when the
+       provider's confidence is 0, and zero without a hit, and the valid,
+       enable, rows, tags, hits, provider, alternate, confidences, useful
+       bits and targets of the lookup fields follow the entries.
+     - smtbmc bitwuzla
+     - unbounded (induction, 4)
+     - 4 s
+   * - ``itp_rec``
+     - At the full 64 handles, against a reference of armed handles (armed
+       by an allocation with the lookup's valid bit, disarmed by the read
+       of a training, the allocation winning when both meet on one
+       handle). Every training comes exactly two cycles after its read,
+       with the handle and thread read. A training has a valid record only
+       when its handle was armed or allocated with a valid lookup in the
+       read cycle, and an armed handle that met no allocation trains with
+       a valid record. The cover task trains one handle twice, with an
+       allocation between.
+     - abc pdr
+     - unbounded
+     - 2 s
+   * - ``itp_upd``
+     - At full size (five tables of 512 rows). Task ``sweeps``: the
+       initialization sweep starts right after reset, runs exactly 512
+       cycles, writes row ``n`` of every table with zeros in its cycle
+       ``n``, and nothing else writes, no aging sweep runs and no packet
+       comes during it. An aging write has data 0 and a mask on ``u`` only
+       and goes to the next row of its table, a pending sweep row gives
+       its port up only to a buffered write and never two cycles in a
+       row, and an aging sweep ends right after the last row of every
+       table. Buffered writes are whole rows. Task ``buffer``: the lower
+       and upper bounds on the packets held, as in ``hc_chk_itp_writes``,
+       allow every buffered write, drop and enqueue, a cycle with packets
+       has a buffered or an aging write, the oldest packet is never held
+       back two cycles in a row, and no packet is held seven cycles after
+       its enqueue. The cover task fills the buffer during an aging sweep
+       and shows each side losing one meeting and writing in the next
+       cycle.
+     - abc pdr (``sweeps``, ``buffer``), btor btormc (cover)
+     - unbounded, cover to depth 540
+     - 10 min 6 s for the three tasks side by side (``buffer`` 10 min 5 s,
+       ``cover`` 5 min 32 s, ``sweeps`` 5 min 28 s). Alone, ``sweeps``
+       took 1 min 1 s and ``cover`` 3 min 36 s
 
 Run times are those of each job in an earlier run of ``make -j3 formal``
-on an eight-core machine with other builds running. That run took 7 min
+on an eight-core machine with other builds running. The indirect-target
+jobs were timed later, on their own on a loaded eight-core machine. That run took 7 min
 35 s in all, and its log is not kept. In the two CI runs of the README
 (``make formal`` inside ``.ci/run``), the longest proof, ``ghr``, took
 8 min 35 s on two cores and 7 min 25 s on eight. ``make formal-<job>``
@@ -1244,6 +1303,32 @@ Job       Fault                                            Result
                                                            at step 8
 ========  ===============================================  ======================================
 
+The indirect-target jobs were checked the same way, except that their
+faults are injected in a copy of the harness, at the ports of the unit,
+because the harnesses are written without reading the unit's RTL. For
+the ``itp_upd`` faults every other assertion was switched off, and a
+bounded run with btormc (no trainings during the initialization sweep)
+looked for the one assertion named.
+
+============  ===============================================  ======================================
+Job           Fault                                            Result
+============  ===============================================  ======================================
+``itp_pred``  Lookup thread given to the unit flipped          No-other-thread assertion fails at
+                                                               step 3 (with the others switched off)
+``itp_pred``  Write row given to the unit flipped in bit 0     Confidence and useful fields fail at
+                                                               step 3
+``itp_pred``  Enable input held at 1                           ``itp_hit`` assertion fails at step 3
+``itp_rec``   Lookup valid of every allocation held at 1       Train-once assertion fails at step 4
+``itp_rec``   Allocation handle flipped in bit 0               Train-once assertion fails at step 4
+``itp_rec``   Reference expects the training a cycle early     Latency assertion fails at step 3
+``itp_upd``   A table's aging row 3 not seen                   Sweep-yields-only-to-buffer fails at
+                                                               step 517
+``itp_upd``   Aging row 4 expected after row 2                 Row-order assertion fails at step 518
+``itp_upd``   Sweep busy seen low in its last cycle            Exact-length assertion fails at step
+                                                               512
+``itp_upd``   Buffered writes not seen after a blocked cycle   Lose-once assertion fails at step 517
+============  ===============================================  ======================================
+
 What the harnesses leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1266,6 +1351,34 @@ The ``arb`` harness assumes that the FTQ reports at most 32 entries per
 thread, which ``hc_chk_ftq_rings`` checks in every test. The s1 to s3
 stages are free inputs, so the credit rule is checked for any mix of
 blocks in flight.
+
+The ``itp_pred`` stand-in RAM (``formal/itp_ram_1r1w.sv``) makes every
+entry compared in i2 free, so the proof covers the tag, thread and target
+compares, the same-row bypass and the provider and alternate choice for
+any table contents. It
+does not cover which row the RAM reads, nor the index and tag hashes,
+which the harness takes from the unit's own outputs. The harness assumes
+that a buffered or initialization write is a whole row and that an aging
+write has data 0 and a mask on ``u``, which ``hc_chk_itp_writes`` checks
+in simulation. The ``itp_rec`` record RAM drops writes and reads zero
+(``formal/hc_ram_1r1w.sv``), so the record contents are checked only in
+simulation, by ``hc_chk_itp_records`` at ``hc_itp_rec``.
+
+No indirect-target unit has a size parameter, so the three jobs run at
+full size. The ``itp_upd`` harness assumes that no training with a valid
+record comes during the initialization sweep, which holds because every
+record is invalid after reset. The aging sweep's bound of 1,024 cycles
+is not asserted there on its own. It follows from the proved rules,
+because a pending table writes a row at least every second cycle and the
+sweep is busy only while a row is pending, and ``hc_chk_itp_writes``
+checks it directly in simulation. The ``buffer`` task sees the packets
+only through the write ports, like the checker, so its rules are exact
+only while no aging write happens. The cover task also assumes that
+nothing trains during the initialization sweep, since the BPU retires
+nothing then and the search is far faster without. It uses btormc,
+which reached its depth of 540 in under four minutes. On the same task
+smtbmc with yices was at step 90 after 80 seconds and slowing down with
+every step.
 
 The ``ftq`` harness proves the unit at eight entries only and takes the
 arbiter's credit rule as given. Its RAMs drop writes and read zero

@@ -225,7 +225,7 @@ module hc_chk_itp_writes #(
       automatic logic [3:0] grown_min = 4'(held_min) + 4'(pkt_enqueue);
       automatic logic [3:0] grown_max = 4'(held_max) + 4'(pkt_enqueue);
       held_min <= grown_min > 4'(write_cycle) ? 3'(grown_min - 4'(write_cycle)) : 3'd0;
-      grown_max = grown_max - 4'(write_cycle && !sweep_cycle);
+      if (write_cycle && !sweep_cycle && grown_max != '0) grown_max = grown_max - 4'd1;
       held_max <= grown_max > 4'd4 ? 3'd4 : 3'(grown_max);
       blocked_before <= held_min != '0 && !write_cycle;
       recent_enqueues <= {recent_enqueues[5:0], pkt_enqueue};
@@ -265,6 +265,10 @@ module hc_chk_itp_writes #(
   drop_when_full :
   assert property (@(posedge clk) disable iff (!reset_n) pkt_drop |-> held_max == 3'd4)
   else $error("%m: packet dropped with at most %0d packets held", held_max);
+
+  buffer_bounds_ordered :
+  assert property (@(posedge clk) disable iff (!reset_n) held_min <= held_max)
+  else $error("%m: at least %0d and at most %0d packets held", held_min, held_max);
 
   enqueue_or_drop :
   assert property (@(posedge clk) disable iff (!reset_n) !(pkt_enqueue && pkt_drop))
