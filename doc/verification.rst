@@ -1912,10 +1912,12 @@ states, they are proved by abc pdr instead.
        took 1 min 1 s and ``cover`` 3 min 36 s
 
 Run times are those of each job in an earlier run of ``make -j3 formal``
-on an eight-core machine with other builds running. The indirect-target
-jobs were timed later, on their own on a loaded eight-core machine. That run took 7 min
-35 s in all, and its log is not kept. In the two CI runs of the README
-(``make formal`` inside ``.ci/run``), the longest proof, ``ghr``, took
+on an eight-core machine with other builds running. That run took 7 min
+35 s in all, and its log is not kept. The indirect-target jobs were timed
+later, on their own on a loaded eight-core machine. In the CI runs on two
+and on eight cores of Hogchoker-BPU sign-off (section Continuous
+integration, ``make formal`` inside ``.ci/run``), which predate the
+indirect-target jobs, the longest proof, ``ghr``, took
 8 min 35 s on two cores and 7 min 25 s on eight. ``make formal-<job>``
 runs a single job.
 
