@@ -52,7 +52,7 @@ help:
 	@echo "make ci     lint, elab, gates-rtl, test, formal, coverage and mutants, as run in CI"
 	@echo "make mutants one-line RTL faults against their tests, fails on a survivor not proved or waived"
 	@echo "make formal SymbiYosys proofs in formal/, fails on any failed, unknown or timed-out task"
-	@echo "make synth  ORFS synthesis on ASAP7 and slow-corner timing, report in build/syn/report.txt"
+	@echo "make synth  ORFS synthesis on ASAP7 and slow-corner timing of the BPU and the predictor, reports in build/syn and build/syn_itp"
 	@echo "make gates-rtl the gate-level testbench on the RTL in Icarus, four-state, log in build/gates_rtl"
 	@echo "make gates  Icarus test of the synthesized netlist from unknown state, log in build/gates"
 	@echo "make gates-top top-level tests with the synthesized netlist beside the RTL, logs in build/gates_top"
@@ -175,13 +175,16 @@ ci:
 	$(MAKE) mutants
 
 # Synthesis
-# Needs FLOW_HOME pointing at the OpenROAD flow scripts. Its run time is in
-# the README.
+# Needs FLOW_HOME pointing at the OpenROAD flow scripts. SYNTH_TOPS picks the
+# tops, which run one after another, and their run times are in the README.
+SYNTH_TOPS ?= $(ITP_TOP) $(TOP)
+
 .PHONY: synth
 synth:
 	$(call require,yosys)
 	$(call require,openroad)
-	bash syn/synth.sh
+	$(call require,python3)
+	bash syn/synth.sh $(SYNTH_TOPS)
 
 # Gate level on the RTL
 # The testbench of make gates, with its unknown idle payloads, runs on the

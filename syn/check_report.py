@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Check build/syn/report.txt and print its figures."""
+"""Check the synthesis report of one design and print its figures."""
 
 import re
 import sys
@@ -12,24 +12,40 @@ SUMMARY_KEYS = {
     "setup": ["worst_slack_ps", "total_negative_slack_ps"],
 }
 
-PATH_GROUPS = [
-    "worst",
-    "s1_s0_loop",
-    "s1_s0_write_enable",
-    "tage_hash_s1",
-    "tage_pred_s2",
-    "override_kill",
-    "override_restore",
-    "override_pc",
-    "ghr_refold",
-    "fold_update_s1",
-    "outgoing_read_s1",
-    "upd_tage_u2",
-    "upd_u2",
-    "wbuf_tage_compare",
-    "ftq_flush_free",
-    "regs",
-]
+# Every design's report must have each of its groups
+PATH_GROUPS = {
+    "hc_bpu_top": [
+        "worst",
+        "s1_s0_loop",
+        "s1_s0_write_enable",
+        "tage_hash_s1",
+        "tage_pred_s2",
+        "override_kill",
+        "override_restore",
+        "override_pc",
+        "ghr_refold",
+        "fold_update_s1",
+        "outgoing_read_s1",
+        "upd_tage_u2",
+        "upd_u2",
+        "wbuf_tage_compare",
+        "ftq_flush_free",
+        "regs",
+    ],
+    "hc_itp_top": [
+        "worst",
+        "lookup_hash_i1",
+        "bypass_i1",
+        "pred_i2",
+        "pred_out",
+        "alloc_in",
+        "retire_in",
+        "record_t2",
+        "train_t3",
+        "table_write",
+        "regs",
+    ],
+}
 
 
 def split_sections(text):
@@ -74,9 +90,15 @@ def parse_path(name, lines):
     return start.group(1), end.group(1), value
 
 
-def check(path):
+def check(path, design):
+    if design not in PATH_GROUPS:
+        raise ValueError(f"no path groups are known for {design}")
     with open(path, encoding="utf-8") as report:
-        sections = split_sections(report.read())
+        text = report.read()
+    title = re.match(r"^Hogchoker-BPU synthesis, (\S+) on ", text)
+    if not title or title.group(1) != design:
+        raise ValueError(f"the report is not one of {design}")
+    sections = split_sections(text)
 
     summary = {}
     for name, keys in SUMMARY_KEYS.items():
@@ -97,7 +119,7 @@ def check(path):
         raise ValueError("the netlist is empty")
 
     paths = {}
-    for group in PATH_GROUPS:
+    for group in PATH_GROUPS[design]:
         name = f"path.{group}"
         if name not in sections:
             raise ValueError(f"section [{name}] is missing")
@@ -107,9 +129,12 @@ def check(path):
 
 
 def main():
-    path = sys.argv[1] if len(sys.argv) > 1 else "build/syn/report.txt"
+    if len(sys.argv) != 3:
+        print("usage: check_report.py REPORT DESIGN", file=sys.stderr)
+        return 2
+    path, design = sys.argv[1], sys.argv[2]
     try:
-        summary, macros, paths = check(path)
+        summary, macros, paths = check(path, design)
     except (OSError, ValueError) as error:
         print(f"check_report: {path}: {error}", file=sys.stderr)
         return 1

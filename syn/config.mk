@@ -3,15 +3,18 @@
 SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 REPO_DIR := $(abspath $(SYN_DIR)/..)
 
+# The predictor's configuration sets these before it includes this file.
+HC_TOP ?= hc_bpu_top
+HC_FILE_LIST ?= $(REPO_DIR)/rtl/hc_bpu.f
+
 export PLATFORM = asap7
-export DESIGN_NAME = hc_bpu_top
+export DESIGN_NAME = $(HC_TOP)
 
 # Sources
 # The macro models of hc_bpu_macros.f stay out, because the liberty views
 # define those cells and slang would hand the models' localparams to them as
 # parameters the cells do not have. The include directory of the .f list is
 # passed on its own, since the flow reads VERILOG_FILES as plain paths.
-HC_FILE_LIST = $(REPO_DIR)/rtl/hc_bpu.f
 export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(filter-out +incdir+%,$(shell cat $(HC_FILE_LIST))))
 export VERILOG_INCLUDE_DIRS = $(REPO_DIR)/rtl/include
 export VERILOG_DEFINES += -DHC_ASAP7

@@ -22,18 +22,22 @@ flow_stamp() {
   shift
 
   # The stamp covers every variable that the configuration files set, with the
-  # NAME=VALUE arguments, and the SDC, file list and include files. Values are
-  # taken unexpanded, so that only the branch of an ifeq that this run takes
-  # counts. Make's own variables hold the working folder and a temporary file
+  # NAME=VALUE arguments, and the top, SDC, file list and include files. Values
+  # are taken unexpanded, so that only the branch of an ifeq that this run
+  # takes counts, and the top, SDC and file list once more as make expands
+  # them. Make's own variables hold the working folder and a temporary file
   # name, so they stay out.
-  local rule='stamp: ; $(foreach name,$(sort $(filter-out .DEFAULT_GOAL CURDIR MAKEFILE_LIST MAKEFLAGS SHELL,$(.VARIABLES))),$(if $(filter file,$(origin $(name))),$(info $(name) = $(value $(name)))))$(info sdc $(SDC_FILE))$(info list $(HC_FILE_LIST))$(info files $(SDC_FILE) $(HC_FILE_LIST) $(wildcard $(addsuffix /*,$(VERILOG_INCLUDE_DIRS))))'
+  local rule='stamp: ; $(foreach name,$(sort $(filter-out .DEFAULT_GOAL CURDIR MAKEFILE_LIST MAKEFLAGS SHELL,$(.VARIABLES))),$(if $(filter file,$(origin $(name))),$(info $(name) = $(value $(name)))))$(info top $(DESIGN_NAME))$(info sdc $(SDC_FILE))$(info list $(HC_FILE_LIST))$(info files $(SDC_FILE) $(HC_FILE_LIST) $(wildcard $(addsuffix /*,$(VERILOG_INCLUDE_DIRS))))'
   listing=$(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -s --no-print-directory -f "$config" -f - "$@" stamp <<<"$rule") ||
     { echo "flow_work: make could not read $config" >&2; return 1; }
 
-  if [ -z "$(sed -n 's/^sdc //p' <<<"$listing")" ] || [ -z "$(sed -n 's/^list //p' <<<"$listing")" ]; then
-    echo "flow_work: $config names no SDC or no file list" >&2
-    return 1
-  fi
+  local field
+  for field in top sdc list; do
+    if [ -z "$(sed -n "s/^$field //p" <<<"$listing")" ]; then
+      echo "flow_work: $config names no $field" >&2
+      return 1
+    fi
+  done
   read -r -a files <<<"$(sed -n 's/^files //p' <<<"$listing")"
   contents=$(cat -- "${files[@]}") || return 1
 
