@@ -31,6 +31,12 @@ PATH_GROUPS = {
         "wbuf_tage_compare",
         "ftq_flush_free",
         "regs",
+        "itp_lookup_out",
+        "itp_override_kill",
+        "itp_override_restore",
+        "itp_override_pc",
+        "itp_ftq_write",
+        "itp_exports",
     ],
     "hc_itp_top": [
         "worst",

@@ -39,12 +39,13 @@ set_output_delay -max 2400 -clock clk -reference_pin $reference [get_ports {itp_
 
 # The allocation comes from the BPU's s3 and FTQ first-free search, and
 # itp_al_target and itp_al_ovr also pass through its s3 target mux and compare
-# from our itp_target. We only write the record RAM, the record valid bits and
-# two counters, so the BPU gets 1,800 ps.
+# from our itp_target. We only write the record RAM and valid bits and count
+# the block, so the BPU gets 1,800 ps.
 set_input_delay -max 1800 -clock clk -reference_pin $reference [get_ports itp_al_*]
 
 # The retire comes from the FTQ's liveness and oldest-entry check in u1, and
-# we read the record RAM and decode the handle into the record valid bits.
+# we read the record RAM and decode the handle into the record valid bits, so
+# the BPU gets 1,800 ps as well.
 set_input_delay -max 1800 -clock clk -reference_pin $reference [get_ports itp_rt_*]
 
 # The outcome comes straight from the BPU's u3 flops and feeds our whole t3

@@ -45,6 +45,9 @@ set upd_tage_u3 [matching get_cells u_upd.tage_*_u3* u_upd.usealt* u_upd.lfsr*]
 set regs_ends [concat [matching get_cells u_regs.*] \
   [matching get_ports apb_prdata* apb_pready apb_pslverr]]
 
+# Indirect-target predictor port
+set itp_prediction [matching get_ports itp_hit itp_target*]
+
 set groups [list \
   s1_s0_loop [list -from $loop_rams -to $loop_read_address] \
   s1_s0_write_enable [list -from $loop_rams -to $loop_write_enable] \
@@ -60,6 +63,12 @@ set groups [list \
   upd_u2 [list -to $upd_u3] \
   wbuf_tage_compare [list -from [concat $s1_block $s1_history] -to $wbuf_ends] \
   ftq_flush_free [list -from $flush_free -to $ftq] \
-  regs [list -to $regs_ends]]
+  regs [list -to $regs_ends] \
+  itp_lookup_out [list -to [matching get_ports itp_lk_*]] \
+  itp_override_kill [list -from $itp_prediction -to $s3_kill] \
+  itp_override_restore [list -from $itp_prediction -to $ovr_restore] \
+  itp_override_pc [list -from $itp_prediction -to $ovr_pc] \
+  itp_ftq_write [list -from $itp_prediction -to $ftq] \
+  itp_exports [list -to [matching get_ports itp_al_* itp_rt_* itp_oc_*]]]
 
 report_groups $groups
