@@ -56,7 +56,7 @@ help:
 	@echo "make gates-rtl the gate-level testbench on the RTL in Icarus, four-state, log in build/gates_rtl"
 	@echo "make gates  Icarus test of the synthesized netlist from unknown state, log in build/gates"
 	@echo "make gates-top top-level tests with the synthesized netlist beside the RTL, logs in build/gates_top"
-	@echo "make pnr    gates, then ORFS place and route of every unit, summary in build/pnr/summary.txt"
+	@echo "make pnr    gates, then ORFS place and route of every unit and of the predictor, summary in build/pnr/summary.txt"
 
 lint: $(FILELIST) $(ITP_FILELIST) $(MACRO_FILELIST)
 	$(call require,verilator)
@@ -204,9 +204,10 @@ gates-rtl:
 	    echo "gates-rtl: failed, see build/gates_rtl/sim.log" >&2; exit 1; fi
 
 # Gate level and layout
-# Both need FLOW_HOME, and pnr takes hours. It runs the units one after
-# another, each with its own work folder under build/pnr, and HC_UNITS picks a
-# subset. NUM_CORES sets the threads of each OpenROAD step.
+# Both need FLOW_HOME, and pnr takes hours. It runs the units and the
+# predictor (hc_itp_top) one after another, each with its own work folder
+# under build/pnr, and HC_UNITS picks a subset. NUM_CORES sets the threads of
+# each OpenROAD step.
 .PHONY: gates pnr
 gates:
 	$(call require,yosys)

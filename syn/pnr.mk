@@ -2,10 +2,16 @@
 
 HC_UNIT ?= hc_arb
 
+# The indirect-target predictor is a block of its own. It is laid out with its
+# own file list and SDC, whose port delays are its budgets against the BPU.
+ifeq ($(HC_UNIT),hc_itp_top)
+include $(dir $(lastword $(MAKEFILE_LIST)))itp.mk
+else
 include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
+export SDC_FILE = $(SYN_DIR)/pnr.sdc
+endif
 
 export DESIGN_NAME = $(HC_UNIT)
-export SDC_FILE = $(SYN_DIR)/pnr.sdc
 
 # A unit is small enough for ABC to map it whole, as its layouts were made.
 export SYNTH_HIERARCHICAL = 0
@@ -33,14 +39,14 @@ export HOLD_SLACK_MARGIN = 20
 # Macro units
 # A 2 um halo left channels too narrow for the clock buffers of the macro
 # clock pins, so the units with macros get a 4 um halo. Their core is sized
-# from the macros rather than from a utilization. In hc_btb and hc_tage the
-# core is one row of macros with their halos wide, and as tall as the macro
-# rows plus the standard-cell area of synthesis at 50%, spread over that
-# width. The macro placer found no solution for hc_btb in two rows of eight,
+# from the macros rather than from a utilization. In hc_btb, hc_tage and
+# hc_itp_top the core is one row of macros with their halos wide, and as tall
+# as the macro rows plus the standard-cell area of synthesis at 50%, spread
+# over that width. The macro placer found no solution for hc_btb in two rows of eight,
 # so its core holds three rows of six. hc_ftq gets a square core with the
 # area of its macros and halos plus its standard cells at 40%, because its
 # flop arrays congested global routing at 32 entries.
-ifneq ($(filter $(HC_UNIT),hc_btb hc_tage hc_ftq),)
+ifneq ($(filter $(HC_UNIT),hc_btb hc_tage hc_ftq hc_itp_top),)
 export CORE_UTILIZATION =
 export MACRO_PLACE_HALO = 4 4
 endif
@@ -50,7 +56,7 @@ endif
 # macro of a row and the core edge, which no M5 ground strap crossed, so the
 # power grid check of the final report failed on the fillers and tap cells
 # there. hc_btb passes that check with the platform's row halo.
-ifneq ($(filter $(HC_UNIT),hc_tage hc_ftq),)
+ifneq ($(filter $(HC_UNIT),hc_tage hc_ftq hc_itp_top),)
 export MACRO_ROWS_HALO_X = 4
 endif
 
@@ -73,6 +79,14 @@ endif
 ifeq ($(HC_UNIT),hc_ftq)
 export DIE_AREA = 0 0 130 130
 export CORE_AREA = 1 1 129 129
+endif
+
+# hc_itp_top, 20 fakeregfile_128x64 for the tables, 5 fakeregfile_64x64
+# (8.36 by 28 um, 16.36 by 36 um with halos) for the records and 5,464 um2 of
+# cells. Three rows of nine take 147 by 125 um, and the cells add 74 um.
+ifeq ($(HC_UNIT),hc_itp_top)
+export DIE_AREA = 0 0 152 202
+export CORE_AREA = 1 1 151 201
 endif
 
 # Reduced sizes
@@ -101,6 +115,11 @@ endif
 ifeq ($(HC_UNIT),hc_ras)
 export VERILOG_TOP_PARAMS = PTR_W 2
 endif
+
+# hc_itp_top is laid out whole, with every table and record macro. It
+# synthesizes to 41,371 cells and 25 macros, only just past the units'
+# limits, and hc_upd at 32,000 cells peaked at 13.5 GB in detailed routing.
+# Its sizes are not top parameters, so the way down would be its units.
 
 # hc_btb and hc_tage are laid out at a quarter of their rows, because at full
 # size their 64 and 60 macros need a die whose detailed routing outgrows the

@@ -1,9 +1,9 @@
 #!/usr/bin/env bash
-# Place and route every unit of Hogchoker-BPU with the OpenROAD flow
+# Place and route every unit of Hogchoker-BPU and the indirect-target predictor with the OpenROAD flow
 set -uo pipefail
 
 repo=$(cd "$(dirname "$0")/.." && pwd)
-units=${HC_UNITS:-hc_arb hc_regs hc_ras hc_btb hc_tage hc_ghr hc_ftq hc_upd}
+units=${HC_UNITS:-hc_arb hc_regs hc_ras hc_btb hc_tage hc_ghr hc_ftq hc_upd hc_itp_top}
 summary=$repo/build/pnr/summary.txt
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then

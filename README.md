@@ -131,7 +131,7 @@ Sign-off runs outside CI and takes hours:
 | `make synth` | synthesis of the full-size BPU and indirect-target predictor with the OpenROAD flow scripts in `$FLOW_HOME`, and slow-corner timing before placement, failing on negative setup slack (`SYNTH_TOPS` picks one top) |
 | `make gates` | the netlist of `make synth` from unknown state in Icarus, with traffic on all four threads and unknown values on idle inputs (`HC_NETLIST` names another netlist) |
 | `make gates-top` | two top-level tests with the netlist of `make synth` beside the RTL in Verilator, every output compared in every cycle (`HC_NETLIST` names another netlist) |
-| `make pnr` | `make gates`, then place and route of every unit (`HC_UNITS` picks a subset, `NUM_CORES` sets the threads of each step) |
+| `make pnr` | `make gates`, then place and route of every unit and of the predictor (`HC_UNITS` picks a subset, `NUM_CORES` sets the threads of each step) |
 
 The flow's own make rules follow only the RTL files and the clock period.
 So each sign-off script keeps a stamp in its work folder (`syn/work_folder.sh`)
@@ -463,6 +463,19 @@ it repairs on estimated parasitics and the routed ones move fast-corner
 hold and removal slack by some tens of ps. This is what keeps the removal
 checks of `rst_n`, a port with thousands of flops on it, positive at the
 fast corner.
+
+The indirect-target predictor (hc_itp_top) is a block of its own and is
+laid out whole as `HC_UNIT=hc_itp_top`. `syn/pnr.mk` then takes its file
+list from `syn/itp.mk` and its SDC from `syn/itp.sdc`, so its ports carry
+the budgets of the port group (section Synthesis) instead of 600 ps,
+counted from the clock at one of its own flops as in the units. Its
+`rst_n` is the raw reset into its own synchronizer and is false-pathed,
+as in synthesis. At 41,371 cells and 25 macros it is a little past the
+limits below, but hc_upd at 32,000 cells peaked at 13.5 GB in detailed
+routing, so we lay out all 20 table macros and the 5 record macros
+rather than split the predictor into its units. Its core, 150 by 200 um,
+holds three rows of nine macro places with their 4 um halos, and room
+for the standard cells of synthesis at 50%.
 
 A unit larger than about 25,000 standard cells or 16 macros is laid out
 at a reduced size, set through its own parameters, so that its detailed
