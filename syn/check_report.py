@@ -36,7 +36,9 @@ PATH_GROUPS = {
         "itp_override_restore",
         "itp_override_pc",
         "itp_ftq_write",
-        "itp_exports",
+        "itp_alloc_out",
+        "itp_retire_out",
+        "itp_outcome_out",
     ],
     "hc_itp_top": [
         "worst",

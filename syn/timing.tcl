@@ -69,6 +69,8 @@ set groups [list \
   itp_override_restore [list -from $itp_prediction -to $ovr_restore] \
   itp_override_pc [list -from $itp_prediction -to $ovr_pc] \
   itp_ftq_write [list -from $itp_prediction -to $ftq] \
-  itp_exports [list -to [matching get_ports itp_al_* itp_rt_* itp_oc_*]]]
+  itp_alloc_out [list -to [matching get_ports itp_al_*]] \
+  itp_retire_out [list -to [matching get_ports itp_rt_*]] \
+  itp_outcome_out [list -to [matching get_ports itp_oc_*]]]
 
 report_groups $groups

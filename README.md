@@ -245,7 +245,7 @@ BPU, on the RTL of this tree:
 | s1 lookup export to `itp_lk_*` | +647.1 ps |
 | `itp_target` to the s3 override kill, restore and next PC | +2,131.4, +1,243.4 and +1,499.1 ps |
 | `itp_hit` to the FTQ payload write | +2,146.3 ps |
-| Allocation, retire and outcome exports | +510.9 ps |
+| Allocation, retire and outcome exports | +972.6 ps (`itp_target` through the s3 compare to `itp_al_ovr`), +849.9 and +510.9 ps |
 | Run time | 37 min 44 s (30 min 47 s of it in Yosys, at 1.2 GB, and 2.2 GB at the most in timing) |
 
 Indirect-target predictor, on the RTL of this tree:
@@ -271,7 +271,8 @@ No path has negative slack in either design, so no RTL change or timing
 exception was needed. These figures have no wire delay and an ideal
 clock. They are not sign-off figures, and the routed figures below are.
 Both runs had four threads (`NUM_CORES=4`) on a machine that ran test
-builds beside them, one run at a time.
+builds beside them, one run at a time. The three BPU export groups come
+from a second timing run, 8 min 43 s long, on the same netlist.
 
 The predictor's closest path inside its own logic is the allocation
 input `itp_al_ind` into a 64-bit `USED` counter, whose increment enters
