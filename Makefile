@@ -52,11 +52,11 @@ help:
 	@echo "make ci     lint, elab, gates-rtl, test, formal, coverage and mutants, as run in CI"
 	@echo "make mutants one-line RTL faults against their tests, fails on a survivor not proved or waived"
 	@echo "make formal SymbiYosys proofs in formal/, fails on any failed, unknown or timed-out task"
-	@echo "make synth  ORFS synthesis on ASAP7 and slow-corner timing, report in build/syn/report.txt"
+	@echo "make synth  ORFS synthesis on ASAP7 and slow-corner timing of the BPU and the predictor, reports in build/syn and build/syn_itp"
 	@echo "make gates-rtl the gate-level testbench on the RTL in Icarus, four-state, log in build/gates_rtl"
 	@echo "make gates  Icarus test of the synthesized netlist from unknown state, log in build/gates"
 	@echo "make gates-top top-level tests with the synthesized netlist beside the RTL, logs in build/gates_top"
-	@echo "make pnr    gates, then ORFS place and route of every unit, summary in build/pnr/summary.txt"
+	@echo "make pnr    gates, then ORFS place and route of every unit and of the predictor, summary in build/pnr/summary.txt"
 
 lint: $(FILELIST) $(ITP_FILELIST) $(MACRO_FILELIST)
 	$(call require,verilator)
@@ -176,13 +176,17 @@ ci:
 	$(MAKE) mutants
 
 # Synthesis
-# Needs FLOW_HOME pointing at the OpenROAD flow scripts. Its run time is in
-# the sign-off document, section Synthesis.
+# Needs FLOW_HOME pointing at the OpenROAD flow scripts. SYNTH_TOPS picks the
+# tops, which run one after another, and their run times are in the sign-off
+# document, section Synthesis.
+SYNTH_TOPS ?= $(ITP_TOP) $(TOP)
+
 .PHONY: synth
 synth:
 	$(call require,yosys)
 	$(call require,openroad)
-	bash syn/synth.sh
+	$(call require,python3)
+	bash syn/synth.sh $(SYNTH_TOPS)
 
 # Gate level on the RTL
 # The testbench of make gates, with its unknown idle payloads, runs on the
@@ -202,9 +206,10 @@ gates-rtl:
 	    echo "gates-rtl: failed, see build/gates_rtl/sim.log" >&2; exit 1; fi
 
 # Gate level and layout
-# Both need FLOW_HOME, and pnr takes hours. It runs the units one after
-# another, each with its own work folder under build/pnr, and HC_UNITS picks a
-# subset. NUM_CORES sets the threads of each OpenROAD step.
+# Both need FLOW_HOME, and pnr takes hours. It runs the units and the
+# predictor (hc_itp_top) one after another, each with its own work folder
+# under build/pnr, and HC_UNITS picks a subset. NUM_CORES sets the threads of
+# each OpenROAD step.
 .PHONY: gates pnr
 gates:
 	$(call require,yosys)

@@ -55,7 +55,8 @@ Synthesis
 
 ``make synth`` synthesizes the full-size design and times it at the slow
 corner with an ideal clock and ideal wires. On the RTL of release 1.0 it
-gave the figures below.
+gave the figures below, and section This tree gives the figures after the
+indirect-target predictor was added.
 
 .. list-table::
    :header-rows: 1
@@ -101,6 +102,161 @@ needed. These figures have no wire delay and an ideal clock, so they are
 not sign-off figures in themselves. The routed figures of section Place
 and route are. The run had three cores of a machine that ran a unit layout
 and test builds beside it.
+
+This tree
+~~~~~~~~~
+
+On this tree ``make synth`` synthesizes two tops at full size, one after
+the other. The BPU (hc_bpu_top) is built from ``syn/config.mk`` and
+``syn/constraints.sdc`` in ``build/syn``. The indirect-target predictor
+(hc_itp_top) is built from ``syn/itp.mk``, which includes
+``syn/config.mk`` with its own top and file list, and from
+``syn/itp.sdc``, in ``build/syn_itp``. ``SYNTH_TOPS`` picks one of them,
+for example ``make synth SYNTH_TOPS=hc_itp_top``. Each design has its own
+list of path groups in ``syn/check_report.py``, and a report that lacks
+one of them fails like negative slack.
+
+BPU with the predictor port group:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Figure
+     - Value
+   * - Standard cells
+     - 274,597, and 47,438 buffers added by the flow's gain buffering before timing
+   * - Macros
+     - 137 (124 fakeregfile_128x64, 13 fakeregfile_64x64)
+   * - Area
+     - 71,253 um² (33,379 standard cells, 37,874 macros)
+   * - Worst setup slack at 3.0 ns
+     - +510.9 ps (the u3 outcome flop to ``itp_oc_ind``, against the predictor's 2,400 ps), total negative slack 0
+   * - s1 to s0 loop, and the s1 BTB write enable
+     - +1,625.8 and +1,331.0 ps
+   * - s1 TAGE hash to tagged RAM address
+     - +1,851.3 ps
+   * - s2 TAGE compare and final block
+     - +1,779.6 ps
+   * - s3 override kill
+     - +2,625.9 ps
+   * - s3 override restore of history, folds and return stack
+     - +1,737.9 ps
+   * - s3 override into the arbiter PC
+     - +1,270.0 ps
+   * - Flush refold
+     - +2,418.9 ps
+   * - s1 fold update and outgoing bits
+     - +1,584.7 and +1,875.1 ps
+   * - u2 tagged training and other training
+     - +988.5 and +877.3 ps
+   * - Write-buffer row compares, FTQ flush and free, registers
+     - +977.5, +1,512.3 and +1,186.4 ps
+   * - s1 lookup export to ``itp_lk_*``
+     - +647.1 ps
+   * - ``itp_target`` to the s3 override kill, restore and next PC
+     - +2,131.4, +1,243.4 and +1,499.1 ps
+   * - ``itp_hit`` to the FTQ payload write
+     - +2,146.3 ps
+   * - Allocation, retire and outcome exports
+     - +972.6 ps (``itp_target`` through the s3 compare to ``itp_al_ovr``), +849.9 and +510.9 ps
+   * - Run time
+     - 37 min 44 s (30 min 47 s of it in Yosys, at 1.2 GB, and 2.2 GB at the most in timing)
+
+Indirect-target predictor:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Figure
+     - Value
+   * - Standard cells
+     - 41,371, and 6,330 buffers added by the gain buffering
+   * - Macros
+     - 25 (20 fakeregfile_128x64 for the five tables, 5 fakeregfile_64x64 for the records)
+   * - Area
+     - 12,252 um² (5,464 standard cells, 6,788 macros)
+   * - Worst setup slack at 3.0 ns
+     - +506.6 ps (the i3 flop to ``itp_hit``, against the BPU's 2,400 ps), total negative slack 0
+   * - i1 lookup hash to the table RAM read address
+     - +1,179.2 ps
+   * - i1 same-row bypass compare
+     - +975.5 ps
+   * - i2 RAM data, tag compare, provider and alternate to the i3 flops
+     - +1,902.0 ps
+   * - i3 flops to ``itp_hit`` and ``itp_target``
+     - +506.6 ps
+   * - Allocation and retire inputs
+     - +552.3 and +783.4 ps
+   * - Record RAM to the t3 record
+     - +2,723.1 ps
+   * - t3 training to the packet, recent-write records and LFSR
+     - +1,384.5 ps
+   * - Write buffer, sweeps and port sharing to the table write pins
+     - +2,286.2 ps
+   * - Registers
+     - +552.3 ps
+   * - Run time
+     - 4 min 13 s (2 min 45 s of it in Yosys), 0.5 GB at the most
+
+No path has negative slack in either design, so no RTL change or timing
+exception was needed. Both runs had four threads (``NUM_CORES=4``) on a
+machine that ran test builds beside them, one run at a time. The three
+BPU export groups come from a second timing run, 8 min 43 s long, on the
+same netlist.
+
+The predictor's closest path inside its own logic is the allocation
+input ``itp_al_ind`` into a 64-bit ``USED`` counter, whose increment
+enters the counter's adder as its carry-in. It leaves 552 ps of the
+predictor's 1,200 ps.
+
+Predictor port budgets
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every path between the BPU and the predictor starts at a flop of one
+block and ends at a flop or RAM pin of the other within one 3,000 ps
+cycle. Each SDC gives the other block's share as the delay on its own
+ports, so the two shares of every path add up to the cycle. For example,
+the BPU has 1,500 ps for the lookup, which is the input delay of
+``itp_lk_*`` in ``syn/itp.sdc``, and the predictor has the other
+1,500 ps, which is the output delay of the same ports in
+``syn/constraints.sdc``. The minimum delays stay at 50 ps on both sides.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 55 15 15
+
+   * - Ports
+     - Path
+     - BPU
+     - Predictor
+   * - ``itp_lk_*``
+     - s1 flops and thread multiplexer, then the i1 hashes, RAM read addresses and bypass compares
+     - 1,500 ps
+     - 1,500 ps
+   * - ``itp_hit``, ``itp_target``
+     - i3 flops, then the s3 target compare, override kill, restore and next PC
+     - 2,400 ps
+     - 600 ps
+   * - ``itp_al_*``
+     - s3 and the FTQ's first-free search, then the record RAM write, valid bits and counters
+     - 1,800 ps
+     - 1,200 ps
+   * - ``itp_rt_*``
+     - the FTQ's u1 retire check, then the record RAM read and valid bits
+     - 1,800 ps
+     - 1,200 ps
+   * - ``itp_oc_*``
+     - u3 flops, then the t3 training
+     - 600 ps
+     - 2,400 ps
+
+``itp_al_target`` and ``itp_al_ovr`` also depend on ``itp_hit`` and
+``itp_target`` of the same cycle, through the s3 target mux and compare.
+That path crosses the port twice and has three shares: 600 ps in the
+predictor up to its output, 1,200 ps in the BPU and 1,200 ps in the
+predictor after its allocation input.
 
 Hierarchical mapping
 ~~~~~~~~~~~~~~~~~~~~
