@@ -714,6 +714,21 @@ only as two halves against the port budgets of ``syn/pnr.sdc``. The top
 level is too large to lay out on our machine, so there is no routed
 top-level timing and no top-level hold check.
 
+Indirect-target predictor
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``syn/pnr.sh`` with ``HC_UNITS=hc_itp_top`` lays out the predictor whole,
+with its 20 table macros and 5 record macros in three rows of nine on a
+152 by 202 um die (``syn/pnr.mk``), and four threads. The one attempt on
+this tree did not finish. Global routing gave +104.7 ps of setup slack at
+the slow corner with no negative slack (total negative slack 0, clock
+period at least 2,895 ps). Detailed routing then reached 30% of its first
+pass after 21 minutes at 15.9 GB, with 10,074 violations left, and was
+stopped so that the CI run had the memory and cores of the machine. A
+second attempt should run alone on the machine, and if it outgrows the
+memory, lay out hc_itp_pred with its 20 table macros and the rest of the
+block apart.
+
 Continuous integration
 ----------------------
 
