@@ -162,24 +162,24 @@ QEMU user mode (`qemu-riscv64`), because Spike is not served here
 | Longest wait of a tagged write of the oldest packet, and of an aging sweep row, while sweeps run | 11 and 11 cycles | the specification's bound, 12 | `make test`, `sweep_wait` |
 | Longest aging sweep, 19 sweeps back to back | 1,041 cycles | the specification's bound, 12,288 | `make test`, `sweep_wait` |
 | Training packets dropped, four threads at full rate | 0 | | `make test`, `throughput` |
-| Top-level tests, bit-exact against the model | 99 passed, 2 known failures (Known issue 1) | | `make test` (`dv/run_tests.sh`) |
-| Unit tests (hc_ghr, hc_ftq, hc_upd, hc_upd_tage) and model self-test | 10, 15, 22, 17 and 34 passed | | `make test` |
-| RTL line and branch coverage over the top-level tests | 839 of 839 lines, 437 of 438 branches, every cover point hit | 90% | `make coverage` |
+| Top-level tests, bit-exact against the model, predictor attached | 159 passed, 3 known failures (Known issues 1 and 21) | | `make test` (`dv/run_tests.sh`), in `.ci/run` on this tree |
+| Unit tests (hc_ghr, hc_ftq, hc_upd, hc_upd_tage, hc_itp_upd) and model self-test | 10, 15, 23, 17, 16 and 50 passed | | `make test`, in `.ci/run` on this tree |
+| RTL line and branch coverage over the top-level tests | 839 of 839 lines, 437 of 438 branches on release 1.0, and 1,134 of 1,134 lines, 571 of 572 branches with the predictor in a run before the last testbench change, every cover point hit | 90% | `make coverage` |
 | Toggle coverage of the eight modules that are mostly continuous logic | 95.2% (hc_upd_tage) to 100% | 90% | `make coverage` |
 | Formal proofs (arbiter, write buffer and wait bound, history and folds at a 32-bit buffer, return stacks, FTQ at eight entries) | unbounded, k-induction, all passed | | `make formal` |
-| Mutants (48 one-line faults) | 36 killed, 10 proved equivalent, 2 waived | at most 2 waived | `make mutants` |
-| Worst setup slack of the full-size design at 3.0 ns, slow corner, no wires | +964.3 ps, total negative slack 0 | no negative slack | `make synth` |
-| Netlist from unknown state, unknown idle inputs | pass in 2,597 cycles | | `make gates` |
-| Netlist beside the RTL, `four_thread_c` and `reset_traffic` | every output equal in every cycle | | `make gates-top` |
-| Layout of hc_arb, full size | pass, worst setup +458.2 ps and hold +35.8 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
+| Mutants (48 one-line faults of release 1.0, and 30 rows M049 to M078 for the predictor and the changed BPU lines) | 36 killed, 10 proved equivalent, 2 waived on release 1.0. Of the new rows, 24 killed, 2 proved equivalent and 2 killed by the record proof in runs before the last CI, and M074, M075 and M078 not yet judged | at most 2 waived | `make mutants` |
+| Worst setup slack of the full-size BPU at 3.0 ns, slow corner, no wires | +964.3 ps on release 1.0, +510.9 ps on this tree, total negative slack 0 | no negative slack | `make synth` |
+| Netlist from unknown state, unknown idle inputs | pass in 2,597 cycles on release 1.0, not run on this tree | | `make gates` |
+| Netlist beside the RTL, `four_thread_c` and `reset_traffic` | every output equal in every cycle on release 1.0, not run on this tree | | `make gates-top` |
+| Layout of hc_arb, full size, release 1.0 | pass, worst setup +458.2 ps and hold +35.8 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
 | Layout of hc_regs, full size | pass, worst setup +843.5 ps and hold +39.3 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
 | Layout of hc_btb, 256 sets | pass, worst setup +866.5 ps and hold +23.2 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
-| Layout of hc_tage, quarter rows | pass, worst setup +1,366.8 ps and hold +18.3 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
+| Layout of hc_tage, quarter rows, release 1.0 | pass, worst setup +1,366.8 ps and hold +18.3 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
 | Layout of hc_ghr, 128-bit history | pass, worst setup +846.6 ps and hold +24.3 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
 | Layout of hc_ras, 4 entries per thread | pass, worst setup +1,120.2 ps and hold +38.8 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
 | Layout of hc_upd, full size | pass, worst setup +249.2 ps and hold +36.7 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
 | Layout of hc_ftq, 40 entries | pass, worst setup +1,107.9 ps and hold +32.7 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
-| CI run on a clean clone, eight cores | 28 min 24 s, 198 passed, 0 failed, 2 known failures | half an hour | `.ci/run` (`make ci`) |
+| CI run on a clean clone, eight cores | 28 min 24 s on release 1.0, 198 passed, 0 failed, 2 known failures. On this tree `make test` gave 291 passed, 0 failed, 3 known failures in a run on a loaded machine that had not finished its mutants at the time of writing (Known issue 28) | half an hour | `.ci/run` (`make ci`) |
 
 ## Documents
 
@@ -223,4 +223,4 @@ review or probe found, with its reason.
 25. The hc_itp_upd unit testbench and its reference were written by the designer of the unit, so they are not independent of it, unlike the model and the top-level testbench (verification plan, section Indirect-target predictor).
 26. The predictor's write-buffer checker follows only bounds on the packets held, because the packets are not observable, so during an aging sweep its buffer rules are weaker than the specification (verification plan, section Bound checkers).
 27. Mutants M055 and M056 (record valid bits) pass every top-level test, because the BPU never retires a handle twice or before allocating it, so only the record proof kills them (Mutant campaign).
-28. The two-core CI time with the predictor was not measured, and of the predictor's proofs only the record proof is in `make formal` (Hogchoker-BPU sign-off, section Continuous integration).
+28. No whole `.ci/run` has finished on this tree, and its two-core time with the predictor was not measured, because the eight-core run on a machine shared with a layout and test builds had not reached the end of its mutants when the tree was written (Hogchoker-BPU sign-off, section Continuous integration).
