@@ -350,6 +350,32 @@ only reader of that field, looks at it for a taken second slot alone. Both
 carry an equivalence reason and are proved by the ``hc_btb`` and
 ``hc_btb_slots`` jobs above.
 
+Rows of the indirect-target predictor
+-------------------------------------
+
+Rows M049 to M078 were drawn once with the script across the predictor's
+units and the BPU lines changed for its port group, with ``--since`` at
+the last commit before the predictor work, so that only the changed
+lines of hc_bpu_top, hc_tage, hc_btb_slots and hc_upd_pkt were
+candidates. hc_btb_slots had no candidate among its changed lines, and
+hc_tage_pred and hc_ftq none in control logic, so the thirtieth row is a
+second control row of hc_bpu_top. Fifteen rows are control and fifteen
+data. The rows of hc_itp_upd and its submodules run its unit testbench,
+hc_upd_pkt's run the hc_upd testbench, and the others short lists of
+top-level tests.
+
+In runs before the last CI run, 24 rows were killed by their tests.
+M051 and M053 survived, because they change the reset values of the i2
+thread and bypass flags, which nothing reads before the first lookup
+reloads them. The miter ``dv/mutants/proofs/hc_itp_pred.sby`` proves both
+equivalent, and it rejects the refuting change that makes ``valid_i2``
+reset to 1. M055 and M056 survived every top-level test, because they
+change the record valid bits only for a retire of a handle that was never
+allocated or was already trained, which the BPU never presents. They are
+killed by the record proof ``formal/itp_rec.sby``, which now stands in
+their test column in place of the top-level tests drawn with them. M074,
+M075 and M078 had not run when these rows were written.
+
 Results
 -------
 
