@@ -26,8 +26,8 @@ testbench SystemVerilog with a C++ reference model, and the target is ASAP7 at
 
 ## Release 1.0
 
-Release 1.0 is the BPU alone, in the tree whose last commit is "README for
-release 1.0 with one results table". It holds the RTL of all eight units and
+Release 1.0 is the BPU alone, tagged `v1.0` (the commit "README for
+release 1.0 with one results table"). It holds the RTL of all eight units and
 the top level, the reference model with its testbenches and traces, the
 formal proofs, the sign-off scripts, the register header and the documents.
 Every feature below runs at the top level, bit-exact against the reference
