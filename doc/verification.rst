@@ -1909,7 +1909,11 @@ states, they are proved by abc pdr instead.
      - unbounded, cover to depth 540
      - 10 min 6 s for the three tasks side by side (``buffer`` 10 min 5 s,
        ``cover`` 5 min 32 s, ``sweeps`` 5 min 28 s). Alone, ``sweeps``
-       took 1 min 1 s and ``cover`` 3 min 36 s
+       took 1 min 1 s and ``cover`` 3 min 36 s. In a ``.ci/run`` on a
+       loaded eight-core machine ``sweeps`` was still running after 25
+       minutes, close to its 30-minute limit, so the task is left out of
+       ``formal/itp_upd.sby`` and ``make formal``. Its properties run only
+       as the bound assertions of ``hc_chk_itp_writes``
 
 Run times are those of each job in an earlier run of ``make -j3 formal``
 on an eight-core machine with other builds running. That run took 7 min

@@ -1,5 +1,4 @@
 [tasks]
-sweeps prove
 buffer prove
 cover
 
@@ -15,7 +14,6 @@ prove: abc pdr
 cover: btor btormc
 
 [script]
-sweeps: read_slang -I . -D FV_SWEEPS hc_itp_upd_train.v hc_itp_upd_recent.v hc_itp_upd_wbuf.v hc_itp_upd_age.v hc_itp_upd.v fv_itp_upd.sv --top fv_itp_upd
 buffer: read_slang -I . -D FV_BUFFER hc_itp_upd_train.v hc_itp_upd_recent.v hc_itp_upd_wbuf.v hc_itp_upd_age.v hc_itp_upd.v fv_itp_upd.sv --top fv_itp_upd
 cover: read_slang -I . -D FV_COVER hc_itp_upd_train.v hc_itp_upd_recent.v hc_itp_upd_wbuf.v hc_itp_upd_age.v hc_itp_upd.v fv_itp_upd.sv --top fv_itp_upd
 prep -top fv_itp_upd

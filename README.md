@@ -179,7 +179,7 @@ QEMU user mode (`qemu-riscv64`), because Spike is not served here
 | Layout of hc_ras, 4 entries per thread | pass, worst setup +1,120.2 ps and hold +38.8 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
 | Layout of hc_upd, full size | pass, worst setup +249.2 ps and hold +36.7 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
 | Layout of hc_ftq, 40 entries | pass, worst setup +1,107.9 ps and hold +32.7 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
-| CI run on a clean clone, eight cores | 28 min 24 s on release 1.0, 198 passed, 0 failed, 2 known failures. On this tree `make test` gave 291 passed, 0 failed, 3 known failures in a run on a loaded machine that had not finished its mutants at the time of writing (Known issue 28) | half an hour | `.ci/run` (`make ci`) |
+| CI run on a clean clone, eight cores | 28 min 24 s on release 1.0, 198 passed, 0 failed, 2 known failures. On this tree `make test` gave 291 passed, 0 failed, 3 known failures in a run on a loaded machine that had not finished its mutants at the time of writing (Known issue 29) | half an hour | `.ci/run` (`make ci`) |
 
 ## Documents
 
@@ -223,4 +223,5 @@ review or probe found, with its reason.
 25. The hc_itp_upd unit testbench and its reference were written by the designer of the unit, so they are not independent of it, unlike the model and the top-level testbench (verification plan, section Indirect-target predictor).
 26. The predictor's write-buffer checker follows only bounds on the packets held, because the packets are not observable, so during an aging sweep its buffer rules are weaker than the specification (verification plan, section Bound checkers).
 27. Mutants M055 and M056 (record valid bits) pass every top-level test, because the BPU never retires a handle twice or before allocating it, so only the record proof kills them (Mutant campaign).
-28. No whole `.ci/run` has finished on this tree, and its two-core time with the predictor was not measured, because the eight-core run on a machine shared with a layout and test builds had not reached the end of its mutants when the tree was written (Hogchoker-BPU sign-off, section Continuous integration).
+28. The predictor's sweep proof (task `sweeps` of `itp_upd`) is not in `make formal`, because its PDR run took from 14 s to over 25 minutes between runs and would risk its 30-minute limit in CI, so its properties are checked only by bound assertions in simulation (verification plan, section Formal proofs).
+29. No whole `.ci/run` has finished on this tree, and its two-core time with the predictor was not measured, because the eight-core run on a machine shared with a layout and test builds had not reached the end of its mutants when the tree was written (Hogchoker-BPU sign-off, section Continuous integration).
