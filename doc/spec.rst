@@ -603,6 +603,9 @@ Outcome export (u3)
    ``itp_oc_ind`` clear, because its kept range does not end at an
    executed indirect branch.
 
+   While ``itp_oc_valid`` is low, in reset too, ``itp_oc_ind``,
+   ``itp_oc_misp`` and ``itp_oc_target`` are zero.
+
 Tagged tables
 -------------
 

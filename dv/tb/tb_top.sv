@@ -670,6 +670,8 @@ module tb_top;
     $fatal(1, "test %s failed", test_name);
   endfunction
 
+  bit oc_reset_seen;  // a reset has been applied since power-up
+
 `ifdef HC_GATES_TOP
   // Netlist against RTL, from the first cycle under reset on
   bit gates_armed;
@@ -1844,6 +1846,12 @@ module tb_top;
     compare_netlist();
 `endif
     count_idle_payloads();
+    // The outcome fields are zero whenever their valid is low, in reset too. Flops
+    // power up random, so the check starts with the first reset.
+    if (!rst_n) oc_reset_seen = 1;
+    if (oc_reset_seen && !itp_oc_valid && (itp_oc_ind || itp_oc_misp || itp_oc_target != 0))
+      fail($sformatf("outcome fields %0d/%0d/%h without itp_oc_valid (reset %0d)", itp_oc_ind, itp_oc_misp,
+                     {itp_oc_target, 1'b0}, !rst_n));
     if (!rst_n) return;
 
     if (!bpu_ready && (ft_valid || apb_pready))
