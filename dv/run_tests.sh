@@ -502,8 +502,18 @@ fi
 # The immediate-update reference run for the MPKI targets
 vltstd=$(verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
 runner=$build/hc_model_run
-if ! g++ -std=c++17 -O2 -Idv/model -I"$vltstd" -o "$runner" dv/model/hc_rules.cc dv/model/hc_itp_rules.cc dv/model/hc_itp_model.cc \
-    dv/model/hc_model.cc dv/model/hc_trace.cc dv/model/hc_model_run.cc >"$build/runner.log" 2>&1; then
+# One object per source, so that OBJCACHE (ccache) can serve them to every copy
+runner_objects=()
+runner_ok=1
+mkdir -p "$build/runner"
+: >"$build/runner.log"
+for source in hc_rules hc_itp_rules hc_itp_model hc_model hc_trace hc_model_run; do
+  # shellcheck disable=SC2086
+  ${OBJCACHE:-} g++ -std=c++17 -O2 -Idv/model -I"$vltstd" -c -o "$build/runner/$source.o" "dv/model/$source.cc" \
+    >>"$build/runner.log" 2>&1 || runner_ok=0
+  runner_objects+=("$build/runner/$source.o")
+done
+if [ $runner_ok = 0 ] || ! g++ -o "$runner" "${runner_objects[@]}" >>"$build/runner.log" 2>&1; then
   echo "reference runner build failed, see $build/runner.log"
   runner=
 fi

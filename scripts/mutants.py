@@ -314,8 +314,11 @@ if shutil.which("ccache"):
 
 # Verilator groups its C++ into as many files as build jobs by default, so a
 # one-line fault recompiled half of the model. Small files and functions keep
-# a fault's change to a few objects, and ccache supplies the rest.
-SPLIT = "--output-groups 0 --output-split 3000 --output-split-cfuncs 3000"
+# a fault's change to a few objects, and ccache supplies the rest. Inlining
+# puts every module into one class, and the DFG pass numbers its temporaries
+# across the whole design, so either one shifts names in every file after a
+# fault. Without both, a copy recompiles only the module it changed.
+SPLIT = "-fno-inline -fno-dfg --output-groups 0 --output-split 3000 --output-split-cfuncs 3000"
 TEST_ENVIRONMENT.update(TB_EXTRA=SPLIT, UNIT_EXTRA=SPLIT)
 
 # Plain builds without coverage, which would only slow the test down
