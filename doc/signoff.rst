@@ -678,9 +678,13 @@ threads on a machine that ran other layouts beside each one.
      - 64 min, 7 threads
      - pass, first attempt
 
-hc_arb and hc_regs were laid out again on this tree, one after the other
+hc_arb and hc_regs were laid out again on release 1.0, one after the other
 in one run, and gave the same cells, area and slacks as on the previous
-tree. hc_ghr was laid out before its buffer write indexes were sized to
+tree. With the predictor port group, hc_arb differs from release 1.0 only
+in how the width of ``thread_entries`` is written. It was laid out once
+more on that tree, in 22 minutes with 2 threads beside the predictor's
+layout, and passed with the same figures (2,243 cells, WC setup +458.2
+and hold +43.5, BC setup +1,177.0 and hold +35.8, no DRC). hc_ghr was laid out before its buffer write indexes were sized to
 the buffer. A one-off Yosys equivalence check (``equiv_make``,
 ``equiv_simple``, ``equiv_induct``) proved the old and new hc_ghr equal at
 the layout size, and no make target repeats it.

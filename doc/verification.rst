@@ -1286,6 +1286,56 @@ Target 4 is met where judged. The largest judged increase is
 ``itp_mpki_four_a`` and ``indhist285`` by 1.61 in ``itp_mpki_four_c``,
 both on fewer than 500 mispredictions alone, so they are not judged.
 
+Target 2 on fnptr
+^^^^^^^^^^^^^^^^^
+
+``itp_mpki_fnptr`` misses target 2 with 3,542 target mispredictions
+against 3,354 in the reference run. We replayed the logged run through a
+copy of the predictor model, which reproduced every table write (15,714)
+and the misprediction count exactly, and then changed one thing at a
+time. The replay tool and the logging were not committed.
+
+=======================================  ==========  =========================================
+Cause                                    Extra       How it was found
+=======================================  ==========  =========================================
+Indirect call at 0x100de with no BTB     +113        715 lookups without a slot against 602
+slot, so the predictor is not consulted              in the reference
+History from the BPU's slots             +67         the predictor trained at once on the
+                                                     real run's block stream gives 3,534
+Retire-time training of the predictor    +8          real run against that immediate replay
+Stale records, recent-write bypass       0           bypass depth 0 to 64 and a table read at
+                                                     t3 all give 3,542
+Allocation failures, dropped packets     0           none in either run
+Hash collisions                          negligible  at most 32 shared rows and tags per table
+=======================================  ==========  =========================================
+
+The window of 0x100de holds three branches (0x100c2, 0x100ce and 0x100de)
+in two slots, and an insertion replaces the slot with the larger offset,
+which is the call. The BPU inserts it again only at retire, while the
+reference does so before the next block. Which not-taken conditionals
+hold slots also decides which of them enter the history, so table 1 sees
+1,035 contexts in the real run against 802 in the reference. This is the
+mechanism of the ``mpki_lzpack`` miss.
+
+The judged run is also an unlucky seed. Over 32 LFSR seeds and 10
+testbench seeds the reference averages 3,373 (sd 21) and the real run
+3,520 (about 20), a ratio of 1.043. The ten testbench seeds give 1.034 to
+1.057, and eight of them fail, so the 2,000-misprediction limit does not
+keep the seed spread inside the 5% margin on this trace.
+
+As the second attempt, we tried these rule changes in the replay on every
+judged trace: new entries at confidence 1, allocation in the lowest
+candidate table, the alternate only above confidence 0, no allocation
+over a confident provider, aging periods of 2^11 and 2^12 and aging off,
+all 16 path bits in the index, and path bits in the tag. None moved the
+seed-free ratio by more than a few tenths of a percent, and several broke
+predictor target 4 on ``interp`` or ``threaded``. A variant that passes on
+the judged seed passes by the draw, so the rules were left as they are.
+Taking table 1's history from the BPU's table 1 folds (5 bits) instead
+gave a seed-free 1.020 on fnptr and fewer mispredictions on ``interp`` and
+``farcall``, but raised ``indhist11`` from 32 to 434 mispredictions. It
+changes the history lengths of the plan and was not adopted.
+
 An indirect override in ``itp_override_cost`` killed two grants every
 time (1,174 for 587 overrides), and the thread was granted again in the
 override cycle after every one, so it costs two cycles as a tagged

@@ -216,7 +216,7 @@ review or probe found, with its reason.
 18. Yosys 0.69 with slang died once by SIGSEGV in `make elab` for a cause not found, so `make elab` reruns Yosys once after a death by signal (Hogchoker-BPU sign-off, section Continuous integration).
 19. Of the sign-off runs only `make synth` was repeated after the predictor port group changed hc_bpu_top, hc_tage, hc_btb_slots, hc_upd_pkt and hc_ftq, so `make gates`, `make gates-top` and the layouts of the changed units stand on release 1.0, and the predictor has had no gate-level run (Hogchoker-BPU sign-off, section Synthesis).
 20. The predictor's layout is not finished after one attempt, because detailed routing of the whole block (about 41,000 cells and 25 macros) reached 30% of its first pass in 21 minutes at 15.9 GB with 10,074 violations and was stopped to free the machine; global routing had given +104.7 ps of setup slack at the slow corner (Hogchoker-BPU sign-off, section Place and route).
-21. Predictor target 2 is missed on `fnptr` (ratio 1.056, known failure `itp_mpki_fnptr`) after one attempt, and the gap has not been analysed (verification plan, section Indirect-target predictor).
+21. Predictor target 2 is missed on `fnptr` (ratio 1.056, known failure `itp_mpki_fnptr`) after two attempts, because 113 of the 188 extra mispredictions are an indirect call that loses its BTB slot in a window of three branches and gets it back only at retire, so the predictor is not consulted, and no rule change of the predictor moved the seed-free ratio of 1.043 (verification plan, section Target 2 on fnptr).
 22. Most predictor target 2 and 4 ratios are not judged, because the indirect traces give fewer reference mispredictions than the BPU's judging limits, which were reused without being measured again for indirect branches. Unjudged, vdispatch (1.105) and callbacks (1.130) would miss target 2, and threaded (1.63) and indhist285 (1.61) target 4 (verification plan, section Indirect-target predictor).
 23. Returns into far code are missed although the return stack holds their address, because a return gets a BTB slot only while its target is in reach (1,038 of 3,099 returns of `farcall` mispredicted by design and reference alike) (verification plan, section Indirect-target predictor).
 24. Dispatch-heavy code with little conditional history is poorly separated, because the predictor's index takes only nine path bits and its tag none (the reference run mispredicts 62% of the indirect branches of `interp`) (indirect-target predictor specification, section Lookup).
