@@ -53,9 +53,9 @@ help:
 	@echo "make mutants one-line RTL faults against their tests, fails on a survivor not proved or waived"
 	@echo "make formal SymbiYosys proofs in formal/, fails on any failed, unknown or timed-out task"
 	@echo "make synth  ORFS synthesis on ASAP7 and slow-corner timing of the BPU and the predictor, reports in build/syn and build/syn_itp"
-	@echo "make gates-rtl the gate-level testbench on the RTL in Icarus, four-state, log in build/gates_rtl"
-	@echo "make gates  Icarus test of the synthesized netlist from unknown state, log in build/gates"
-	@echo "make gates-top top-level tests with the synthesized netlist beside the RTL, logs in build/gates_top"
+	@echo "make gates-rtl the gate-level testbenches of the BPU and the predictor on the RTL in Icarus, four-state, logs in build/gates_rtl"
+	@echo "make gates  Icarus tests of the synthesized netlists of the BPU and the predictor from unknown state, logs in build/gates"
+	@echo "make gates-top top-level tests with the synthesized netlists of the BPU and the predictor beside the RTL, logs in build/gates_top"
 	@echo "make pnr    gates, then ORFS place and route of every unit and of the predictor, summary in build/pnr/summary.txt"
 
 lint: $(FILELIST) $(ITP_FILELIST) $(MACRO_FILELIST)
@@ -189,9 +189,10 @@ synth:
 	bash syn/synth.sh $(SYNTH_TOPS)
 
 # Gate level on the RTL
-# The testbench of make gates, with its unknown idle payloads, runs on the
+# The testbenches of make gates, with their unknown idle payloads, run on the
 # RTL and the macro models in Icarus. Verilator is two-state, so this is the
-# only CI check that sees X on the ports.
+# only CI check that sees X on the ports. Both testbenches run, and either
+# failure fails the target.
 .PHONY: gates-rtl
 gates-rtl:
 	$(call require,iverilog)
@@ -199,27 +200,38 @@ gates-rtl:
 	@mkdir -p build/gates_rtl
 	iverilog -g2005 -DSYNTHESIS -DHC_ASAP7 -s tb_gates -o build/gates_rtl/tb_gates.vvp \
 	  -f $(FILELIST) -f $(MACRO_FILELIST) dv/gates/tb_gates.v
-	timeout 600 vvp -n build/gates_rtl/tb_gates.vvp > build/gates_rtl/sim.log; \
-	  status=$$?; tail -n 3 build/gates_rtl/sim.log; \
-	  if [ $$status -ne 0 ] || grep -q '^FAIL' build/gates_rtl/sim.log || \
-	     ! grep -q '^PASS' build/gates_rtl/sim.log; then \
-	    echo "gates-rtl: failed, see build/gates_rtl/sim.log" >&2; exit 1; fi
+	iverilog -g2005 -DSYNTHESIS -DHC_ASAP7 -s tb_gates_itp -o build/gates_rtl/tb_gates_itp.vvp \
+	  -f $(ITP_FILELIST) -f $(MACRO_FILELIST) dv/gates/tb_gates_itp.v
+	@status=0; \
+	for bench in tb_gates:sim tb_gates_itp:itp_sim; do \
+	  log=build/gates_rtl/$${bench#*:}.log; \
+	  timeout 600 vvp -n build/gates_rtl/$${bench%:*}.vvp > $$log; \
+	  result=$$?; tail -n 3 $$log; \
+	  if [ $$result -ne 0 ] || grep -q '^FAIL' $$log || ! grep -q '^PASS' $$log; then \
+	    echo "gates-rtl: failed, see $$log" >&2; status=1; fi; \
+	done; \
+	exit $$status
 
 # Gate level and layout
-# Both need FLOW_HOME, and pnr takes hours. It runs the units and the
-# predictor (hc_itp_top) one after another, each with its own work folder
-# under build/pnr, and HC_UNITS picks a subset. NUM_CORES sets the threads of
-# each OpenROAD step.
+# Both need FLOW_HOME, and pnr takes hours. GATES_TOPS picks the tops that
+# gates synthesizes and tests one after another, and a failure of either
+# fails the target. pnr runs the units and the predictor (hc_itp_top) one
+# after another, each with its own work folder under build/pnr, and HC_UNITS
+# picks a subset. NUM_CORES sets the threads of each OpenROAD step.
+GATES_TOPS ?= $(ITP_TOP) $(TOP)
+
 .PHONY: gates pnr
 gates:
 	$(call require,yosys)
 	$(call require,openroad)
 	$(call require,iverilog)
 	$(call require,vvp)
-	bash syn/gates.sh
+	bash syn/gates.sh $(GATES_TOPS)
 
-# Verilator builds the testbench with the netlist of build/syn, or with the
-# one HC_NETLIST names, as a second instance compared port by port with the RTL.
+# Verilator builds the testbench with the netlists of build/syn and
+# build/syn_itp, or with those that HC_NETLIST and HC_ITP_NETLIST name, each
+# as a second instance compared port by port with its RTL. HC_GATES picks
+# them (bpu, itp, or both by default).
 .PHONY: gates-top
 gates-top:
 	$(call require,verilator)

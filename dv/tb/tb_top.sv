@@ -225,8 +225,8 @@ module tb_top;
       .apb_pslverr  (itp_apb_pslverr)
   );
 
-`ifdef HC_GATES_TOP
-  // Netlist beside the RTL
+`ifdef HC_GATES_BPU
+  // BPU netlist beside the RTL
   wire        gates_bpu_ready;
   wire        gates_ft_valid;
   wire [ 1:0] gates_ft_tid;
@@ -329,6 +329,52 @@ module tb_top;
       .itp_oc_ind    (gates_itp_oc_ind),
       .itp_oc_misp   (gates_itp_oc_misp),
       .itp_oc_target (gates_itp_oc_target)
+  );
+`endif
+
+`ifdef HC_GATES_ITP
+  // Predictor netlist beside the RTL, on the inputs of u_itp
+  wire          gates_itp_ready;
+  wire          gates_itp_hit;
+  wire  [ 47:1] gates_itp_target;
+  wire  [ 31:0] gates_itp_apb_prdata;
+  wire          gates_itp_apb_pready;
+  wire          gates_itp_apb_pslverr;
+
+  hc_itp_top_netlist u_gates_itp (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .itp_ready    (gates_itp_ready),
+      .itp_lk_valid (itp_lk_valid),
+      .itp_lk_tid   (itp_lk_tid),
+      .itp_lk_pc    (itp_lk_pc),
+      .itp_lk_fold  (itp_lk_fold),
+      .itp_lk_path  (itp_lk_path),
+      .itp_hit      (gates_itp_hit),
+      .itp_target   (gates_itp_target),
+      .itp_al_valid (itp_al_valid),
+      .itp_al_tid   (itp_al_tid),
+      .itp_al_handle(itp_al_handle),
+      .itp_al_ind   (itp_al_ind),
+      .itp_al_ovr   (itp_al_ovr),
+      .itp_al_target(itp_al_target),
+      .itp_rt_valid (itp_rt_valid),
+      .itp_rt_tid   (itp_rt_tid),
+      .itp_rt_handle(itp_rt_handle),
+      .itp_oc_valid (itp_oc_valid),
+      .itp_oc_ind   (itp_oc_ind),
+      .itp_oc_misp  (itp_oc_misp),
+      .itp_oc_target(itp_oc_target),
+      .apb_psel     (itp_apb_psel),
+      .apb_penable  (itp_apb_penable),
+      .apb_pwrite   (itp_apb_pwrite),
+      .apb_paddr    (itp_apb_paddr),
+      .apb_pwdata   (itp_apb_pwdata),
+      .apb_pstrb    (itp_apb_pstrb),
+      .apb_pprot    (itp_apb_pprot),
+      .apb_prdata   (gates_itp_apb_prdata),
+      .apb_pready   (gates_itp_apb_pready),
+      .apb_pslverr  (gates_itp_apb_pslverr)
   );
 `endif
 
@@ -683,6 +729,7 @@ module tb_top;
     if (!rst_n) gates_armed = 1;
     if (!gates_armed) return;
 
+`ifdef HC_GATES_BPU
     compare_port("bpu_ready", 64'(bpu_ready), 64'(gates_bpu_ready));
     compare_port("ft_valid", 64'(ft_valid), 64'(gates_ft_valid));
     compare_port("apb_pready", 64'(apb_pready), 64'(gates_apb_pready));
@@ -732,6 +779,18 @@ module tb_top;
       compare_port("itp_oc_misp", 64'(itp_oc_misp), 64'(gates_itp_oc_misp));
       compare_port("itp_oc_target", 64'(itp_oc_target), 64'(gates_itp_oc_target));
     end
+`endif
+
+`ifdef HC_GATES_ITP
+    // Every predictor output is defined in every cycle, the target and the
+    // read data as zero where they carry nothing
+    compare_port("itp_ready", 64'(itp_ready), 64'(gates_itp_ready));
+    compare_port("itp_hit", 64'(itp_hit), 64'(gates_itp_hit));
+    compare_port("itp_target", 64'(itp_target), 64'(gates_itp_target));
+    compare_port("predictor apb_pready", 64'(itp_apb_pready), 64'(gates_itp_apb_pready));
+    compare_port("predictor apb_pslverr", 64'(itp_apb_pslverr), 64'(gates_itp_apb_pslverr));
+    compare_port("predictor apb_prdata", 64'(itp_apb_prdata), 64'(gates_itp_apb_prdata));
+`endif
   endfunction
 `endif
 
