@@ -32,13 +32,16 @@ Every sign-off target finds the flow scripts through ``$FLOW_HOME``.
      - Synthesis of the full-size design, and slow-corner timing before
        placement. It fails on negative setup slack.
    * - ``make gates``
-     - The netlist of ``make synth`` from unknown state in Icarus, with
-       traffic on all four threads and unknown values on idle inputs
-       (``HC_NETLIST`` names another netlist)
+     - The netlists of ``make synth`` from unknown state in Icarus, the
+       BPU with traffic on all four threads and the predictor with a few
+       requests on each port, both with unknown values on idle inputs
+       (``GATES_TOPS`` picks the tops, ``HC_NETLIST`` and
+       ``HC_ITP_NETLIST`` name other netlists)
    * - ``make gates-top``
-     - Two top-level tests with the netlist of ``make synth`` beside the
+     - Top-level tests with the netlists of ``make synth`` beside their
        RTL in Verilator, every output compared in every cycle
-       (``HC_NETLIST`` names another netlist)
+       (``HC_GATES`` picks the BPU's netlist, the predictor's or both,
+       ``HC_NETLIST`` and ``HC_ITP_NETLIST`` name other netlists)
    * - ``make pnr``
      - ``make gates``, then place and route of every unit (``HC_UNITS``
        picks a subset, ``NUM_CORES`` sets the threads of each step)
@@ -287,9 +290,11 @@ nets).
 Gate-level tests
 ----------------
 
-Both gate-level targets take the netlist that ``make synth`` writes. The
+Both gate-level targets take the netlists that ``make synth`` writes, the
+BPU's in ``build/syn`` and the predictor's in ``build/syn_itp``. The
 testbenches and every check they make are described in the verification
-plan, section Gate-level tests.
+plan, section Gate-level tests. Until this tree both targets covered the
+BPU only, and the subsections below name the runs of the predictor.
 
 From unknown state
 ~~~~~~~~~~~~~~~~~~
@@ -427,6 +432,77 @@ simulation made history bits unknown through gates whose other inputs
 drop the unknown value, as above, and other such places may exist that
 this traffic does not reach.
 
+From unknown state on this tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On this tree ``make gates`` tests two netlists, the predictor's first and
+then the BPU's, and fails if either test fails or either netlist is
+missing. ``GATES_TOPS`` picks one of them, for example
+``make gates GATES_TOPS=hc_itp_top``. For the predictor,
+``syn/gates.sh`` runs the flow's synthesis of hc_itp_top from
+``syn/itp.mk`` in ``build/syn_itp``, as ``make synth`` does, and simulates
+the netlist in Icarus with the same cell models and the macro models of
+``rtl/hc_bpu_macros.f``, so its 20 table macros and 5 record macros start
+unknown like every flop. The predictor has a testbench of its own
+(``dv/gates/tb_gates_itp.v``). It holds ``rst_n`` low for ten cycles,
+reads the registers and looks up, allocates and trains one block during
+the initialization sweep, then makes a few directed requests on every
+port and a burst of 32 blocks on four threads, with every payload
+unknown while its valid or select is low. It checks in every cycle from
+the first clock edge in reset that ``itp_ready``, ``itp_hit``,
+``apb_pready``, ``apb_pslverr`` and ``itp_target`` are known, and it
+checks the predictions, register reads and counters against values
+worked out from the predictor's interface and specification.
+``make gates-rtl`` runs the same testbench on the RTL, after the BPU's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Phase
+     - RTL, ``make gates-rtl``
+     - Netlist of ``make synth``, ``make gates``
+   * - Reset
+     - ``itp_ready`` high 3 cycles after ``rst_n``, every control output
+       and ``itp_target`` known from the first edge in reset
+     - the same
+   * - Initialization sweep
+     - register reset values correct, no hit and ``NO_RECORD`` for the
+       block looked up in the sweep, sweep ended by cycle 525
+     - the same
+   * - Directed requests
+     - miss, allocation and hit with the trained target, no hit for
+       another thread or with ``CTRL.EN`` clear, three error responses,
+       every counter as counted
+     - the same
+   * - Burst of 32 blocks
+     - all 32 hit with their own targets after training, ``ALLOCS`` 33
+       and ``ALLOC_FAIL`` 0 at the end, nothing dropped
+     - the same
+   * - Unknown inputs, clock edges
+     - 894 idle lookup, 928 idle allocation, 927 idle retire, 927 idle
+       outcome and 376 idle APB
+     - the same
+   * - Result
+     - pass in 974 cycles, every control output known in every cycle
+     - pass in 974 cycles, every control output known in every cycle
+   * - Run time
+     - 2 s of simulation, 53 s for the whole target with the BPU's test
+     - 46 s of simulation, 56 s for the predictor's part of the target
+
+The BPU's netlist of this tree (274,597 cells and 137 macros, section
+Synthesis) passes its test in ``make gates`` with every figure of the
+table in section From unknown state, in 2,597 cycles. Its simulation took
+1,083 s.
+
+Both netlists were synthesized by the flow's synth step with the commands
+of ``syn/gates.sh`` just before, so the run of ``make gates`` found them
+up to date and took 20 min 3 s in all. The synthesis took 4 min 16 s at
+0.44 GB for the predictor, with the same cell count as in section
+Synthesis, and 40 min 11 s at 1.2 GB for the BPU. Every run shared the
+machine with one or two layouts, and the run of ``make gates`` also with
+the ``make gates-top`` run with both netlists below.
+
 Netlist beside the RTL
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -472,6 +548,110 @@ of the cell-function netlist of the previous tree by hand so that bit 1 of
 to 0x2a, and ran ``four_thread_c`` on it with the same build settings. It
 stopped at the first such block, in cycle 1,181 (RTL 0x10054, netlist
 0x10056). No make target repeats that check.
+
+Netlists beside the RTL on this tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On this tree ``make gates-top`` can put the predictor's netlist beside its
+RTL too. ``HC_GATES`` picks the netlists: ``bpu``, ``itp``, or both, the
+default. The runs above had the BPU's netlist alone, which is now
+``HC_GATES=bpu``. The predictor's netlist becomes a cell-function copy in
+the same way (``hc_itp_top_netlist``, the 25 macros on their models) and
+is fed the inputs of the RTL predictor in every cycle. Each netlist gets
+the inputs of its own RTL instance, also when both are built, so a
+difference points at one of them. Every output of the predictor's copy
+(``itp_ready``, ``itp_hit``, ``itp_target``, ``apb_prdata``,
+``apb_pready`` and ``apb_pslverr``) is compared with the RTL's in every
+cycle from the first cycle with ``rst_n`` low. With the predictor's
+netlist the script runs ``itp_four_a`` (four indirect-branch programs on
+four threads with holds) and ``itp_reset_traffic`` (a reset in
+mid-traffic), and with the BPU's the two tests above.
+
+We ran the predictor's netlist with the BPU's RTL first
+(``HC_GATES=itp make gates-top``), which needs less than 1 GB beside a
+running layout. The BPU's copy and build take about 6 GB and 4 GB, so we run
+both netlists together only when more than 10 GB is available. When the
+BPU's netlist was ready, ``free -g`` showed 20 GB available, and we ran
+them (``make gates-top``). The least memory available on the machine,
+sampled every 10 s during that run, was 12.4 GB. Every test passed, with
+every output of each netlist equal to its RTL's in every cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 12 10 10 18 18
+
+   * - Step or test
+     - Seed
+     - Cycles
+     - Result
+     - Predictor's netlist
+     - Both netlists
+   * - Yosys copy of the BPU
+     -
+     -
+     -
+     -
+     - 5 min 47 s, 5.9 GB
+   * - Yosys copy of the predictor
+     -
+     -
+     -
+     - 40 s, 0.93 GB
+     - 37 s, 0.93 GB
+   * - Verilator build at -O0
+     -
+     -
+     -
+     - 4 min 46 s, 0.59 GB
+     - 15 min 38 s, 3.7 GB
+   * - ``four_thread_c``
+     - 4
+     - 24,636
+     - pass
+     -
+     - 2 min 54 s
+   * - ``reset_traffic``
+     - 11
+     - 16,762
+     - pass
+     -
+     - 1 min 59 s
+   * - ``itp_four_a``
+     - 90
+     - 26,109
+     - pass
+     - 1 min 40 s
+     - 3 min 9 s
+   * - ``itp_reset_traffic``
+     - 95
+     - 14,249
+     - pass
+     - 56 s
+     - 1 min 43 s
+   * - Whole target
+     -
+     -
+     -
+     - 7 min 40 s
+     - 27 min 38 s
+
+Both runs found the netlists up to date and had two build jobs on a
+machine that ran one or two layouts beside them, and the run with both
+netlists also ``make gates``. The predictor's copy has 78,250 cells (36,999 AND,
+24,745 OR, 10,821 NOT, 3 AND-NOT, 5,657 flops and the 25 macros), and the
+BPU's 585,583 (24,380 of them flops, and the 137 macros).
+
+With renamed copies of the RTL in the netlists' places
+(``HC_NETLIST=rtl HC_ITP_NETLIST=rtl``) all four tests pass, and so do
+the predictor's two with ``HC_GATES=itp``. To see the predictor's
+comparison fail, we edited a copy of its flow netlist so that bit 1 of
+``itp_target`` is inverted whenever bits 3:2 of the target are both set,
+and ran ``HC_GATES=itp`` with ``HC_ITP_NETLIST`` naming it.
+``itp_four_a`` stopped in cycle 2,064 (``itp_target`` 0x805e in the RTL,
+0x805f in the netlist). ``itp_reset_traffic`` passed, so none of its
+predicted targets has both bits set. An earlier edit that inverted the
+bit only for targets with bits 7:2 equal to 0x2a passed both tests. No
+make target repeats these checks.
 
 Place and route
 ---------------

@@ -1458,7 +1458,7 @@ them.
 Verilator simulates two states, so the checkers' assertions against
 unknown values on the fetch-target payload and the APB read data cannot
 fire in the top-level tests. Unknown values at the ports are the job of
-the gate-level testbench (section Gate-level tests).
+the gate-level testbenches (section Gate-level tests).
 
 The wait checker of hc_upd_wbuf is not wholly independent of its RTL. A
 few wire declarations of the unit were known from a search for its bound
@@ -2251,6 +2251,101 @@ snapshot RAM, so the write buffer's count and pointers went unknown. The
 registered training valid of u3 (``train_valid_u3``, specification,
 section Unknown values after reset) closed that path.
 
+Predictor from unknown state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gates`` also simulates the netlist of hc_itp_top that ``make synth``
+writes under ``build/syn_itp``, in Icarus with the same cell and macro
+models and with nothing initialized. The predictor has a testbench of its
+own (``dv/gates/tb_gates_itp.v``), because the BPU's testbench ties the
+predictor's ports off. It drives hc_itp_top alone at its ports, so it
+checks what the predictor interface and the predictor specification
+define there, with expected values worked out from those two documents.
+``HC_ITP_NETLIST`` points the script at another netlist of the predictor.
+
+``rst_n`` starts unknown, falls after 1 ns and is held low for ten cycles
+with every valid and select low. After the reset the testbench reads the
+reset values of the registers, sends one block through lookup,
+allocation and training while the initialization sweep runs, polls
+``STATUS`` until the sweep has ended, and idles for 64 cycles. It then
+makes the directed requests below, one at a time, followed by a burst of
+32 blocks. The burst blocks have random start PCs, folds and path
+histories and run on all four threads. They are looked up in 32
+consecutive cycles, each is allocated in its i3, and they are retired one
+per cycle with mispredicted outcomes and then looked up again.
+
+The lookup, allocation, retire, outcome and APB payloads are unknown (every
+bit X) in every cycle in which their valid or select is low, and
+``apb_pprot`` is unknown always. So is ``itp_oc_target`` when
+``itp_oc_misp`` is clear, because the interface defines it only for a
+mispredict.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - When
+   * - ``itp_ready``, ``itp_hit``, ``apb_pready``, ``apb_pslverr`` and
+       ``itp_target`` are known, ``itp_target`` is zero while ``itp_hit``
+       is low, ``itp_hit`` and ``apb_pready`` are low until ``itp_ready``
+       rises, and ``itp_ready`` is low in reset
+     - every cycle from the first clock edge in reset
+   * - ``itp_ready`` rises within 16 cycles of ``rst_n``
+     - after reset
+   * - ``ID`` reads 0x48434954, ``STATUS`` 1, ``CTRL`` 3 and
+       ``AGE_PERIOD`` 10, and every read completes without wait state or
+       error and with known data
+     - after reset, before the sweep ends
+   * - A lookup in the sweep does not hit, and the training of its
+       allocated handle counts ``NO_RECORD``
+     - in the sweep
+   * - The sweep ends within 600 reads of ``STATUS`` (1,200 cycles), and
+       ``STATUS`` reads zero afterwards
+     - after the sweep, at the end
+   * - A retire of a handle never allocated since reset counts
+       ``NO_RECORD`` and trains nothing (its record RAM word is still
+       unknown)
+     - after the sweep
+   * - A block misses in the empty tables. After a mispredicted outcome
+       of its allocated handle, the same lookup hits with the outcome's
+       target, and the same lookup on another thread misses
+     - directed requests
+   * - With ``CTRL.EN`` clear the block does not hit, and a mispredicted
+       training of its record changes nothing. With ``EN`` set again it
+       hits with the same target
+     - directed requests
+   * - A read of an undefined address and writes to ``ID`` and ``STATUS``
+       complete with ``apb_pslverr`` high, and the read returns zero
+     - directed requests
+   * - ``IND``, ``MISP`` and ``USED`` of every thread, ``OVERRIDES``,
+       ``NO_RECORD`` and ``DROPPED`` (zero) equal the counts of the
+       stimulus, ``ALLOCS`` is 1 and ``ALLOC_FAIL`` 0
+     - after the directed requests
+   * - No burst block hits before its training. After it, every hit gives
+       the block's own target, at least half of the blocks hit, and
+       ``ALLOCS`` plus ``ALLOC_FAIL`` grew by 32
+     - burst
+   * - Every payload group above was unknown at a clock edge after reset,
+       and none had a known bit at an edge while its valid or select was
+       low
+     - at the end
+   * - The run past cycle 4,000 (watchdog)
+     - fails the run
+
+A burst block may miss on its second lookup when a later block of the
+burst was allocated in its row, so the test asks for half of them.
+``make gates-rtl`` runs this testbench on the RTL as well, with the same
+defines as the BPU's. On a copy of the RTL whose lookup valid did not
+exclude the initialization sweep, the RTL run failed in cycle 24 with
+``itp_hit`` unknown, and later on the hit checks and the counters. No
+make target repeats that run.
+
+The test passes on the RTL (``make gates-rtl``) and on the netlist of
+``make synth`` of this tree (``make gates``) with the same figures, which
+are in the sign-off document, section From unknown state on this tree.
+The behavioral build and the build with the RAMs' power-up fill give the
+same figures on the RTL.
+
 Netlist beside the RTL
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2259,7 +2354,8 @@ netlist cannot take the RTL's place in the top-level testbench.
 ``make gates-top`` instead builds the testbench with the netlist as a
 second instance (``u_gates``) next to the RTL (``u_bpu``). Both instances
 are connected to the same input wires, so they see exactly the same
-stimulus in every cycle. The RTL is checked against the model as in any
+stimulus in every cycle. The predictor's netlist is added the same way
+(section Predictor netlist beside the RTL). The RTL is checked against the model as in any
 other test, and at the sample point of every cycle the netlist's outputs
 are compared with the RTL's:
 
@@ -2286,12 +2382,13 @@ the flow's WC Liberty files with ``read_liberty -ignore_miss_func``, so
 that every cell becomes its logic function, reads the macro models of
 ``rtl/hc_bpu_macros.f`` as black boxes, flattens the netlist into plain
 gates and flops around the macro instances, and writes it out as Verilog
-(``build/gates_top/cell_functions.v``). The script then appends
+(``build/gates_top/hc_bpu_top.cell_functions.v``). The script then appends
 ``_netlist`` to the module name, so the copy becomes
 ``hc_bpu_top_netlist``, and the macro instances run on their models. The
 RTL instance is the default behavioral build, without ``HC_ASAP7``. The
 testbench code for the second instance sits under the define
-``HC_GATES_TOP``, which only this build sets. The bound checkers bind to
+``HC_GATES_BPU``, and the comparison under ``HC_GATES_TOP``, which only
+this build sets. The bound checkers bind to
 the RTL's module names, so they stay on the RTL instance and every one of
 them runs. None binds to the netlist.
 
@@ -2315,7 +2412,8 @@ renamed copy of the RTL, built with ``HC_ASAP7``, in the netlist's place.
 It must agree with the RTL in every cycle and checks the harness itself
 in minutes.
 
-``make gates-top`` runs two tests of the top-level list on the pair.
+With the BPU's netlist, ``make gates-top`` runs two tests of the
+top-level list on the pair.
 ``four_thread_c`` runs four programs with random mispredicts, replays,
 holds and overrides until each thread has retired 2,000 trace lines, so
 every thread trains its tables long after the initialization sweep.
@@ -2365,3 +2463,42 @@ cell-function copy of the netlist that ``make synth`` gave on the
 previous tree, at the output of the
 payload RAM macro, stopped ``four_thread_c`` at the same cycle with the
 same values. No script repeats either check.
+
+Predictor netlist beside the RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``syn/gates_top.sh`` puts the predictor's netlist beside its RTL in the
+same way. It takes the netlist that ``make synth`` writes under
+``build/syn_itp``, or the file that ``HC_ITP_NETLIST`` names (``rtl`` for
+a renamed copy of the predictor's RTL), and makes a cell-function copy of
+it as for the BPU. The copy's top becomes ``hc_itp_top_netlist``, and any
+other module gets ``_itp_netlist``, so that the two copies never share a
+module name. ``HC_GATES`` picks the netlists: ``bpu``, ``itp``, or both,
+the default. The testbench code for the predictor's copy sits under
+``HC_GATES_ITP``.
+
+The copy (``u_gates_itp``) is connected to the input wires of the RTL
+predictor (``u_itp``): the lookups of the RTL BPU with the testbench's
+own in the initialization sweep, the allocation, retire and outcome
+exports of the RTL BPU, and the predictor's APB. Its outputs drive
+nothing. With both netlists built, each copy still gets exactly the
+inputs of its own RTL instance, so a difference points at one netlist.
+Every output of the copy is compared with the RTL's at the sample point
+of every cycle, from the first cycle with ``rst_n`` low: ``itp_ready``,
+``itp_hit``, ``itp_target``, ``apb_prdata``, ``apb_pready`` and
+``apb_pslverr``. The interface defines ``itp_target`` as zero without a
+hit, and the register block drives ``apb_prdata`` to zero outside a
+read, so no output is left out in any cycle.
+
+With the predictor's netlist the script runs ``itp_four_a`` (vdispatch,
+threaded, callbacks and farcall on four threads, with holds, until each
+thread has retired 2,000 trace lines) and ``itp_reset_traffic`` (a reset
+in mid-traffic, after which the testbench looks up rows that the
+initialization sweep has not cleared yet). With both netlists it runs
+these and the BPU's two tests.
+
+Both runs, the predictor's netlist with the BPU's RTL and both netlists
+together, passed every test on this tree. Their figures are in the
+sign-off document, section Netlists beside the RTL on this tree, with the
+runs on renamed RTL copies and on an edited netlist that made the
+comparison fail.

@@ -42,8 +42,10 @@ each in a run of its own (Known issue 6). `.ci/run` passed on a clean clone
 with an empty `HOME` in 28 min 24 s.
 
 This tree adds the indirect-target predictor (section Indirect-target
-predictor) and the BPU's port group for it. Of the sign-off runs, only
-`make synth` was repeated on this tree (Known issue 19).
+predictor) and the BPU's port group for it. Of the sign-off runs,
+`make synth`, `make gates` and `make gates-top` were repeated on this tree,
+the last two with the predictor's netlist as well as the BPU's
+(Known issue 19).
 
 ## Features
 
@@ -131,7 +133,7 @@ The test command is
 
     make ci
 
-It runs lint, elaboration, the gate-level testbench on the RTL, every test,
+It runs lint, elaboration, the gate-level testbenches on the RTL, every test,
 the formal proofs, coverage and the mutants, and fails on any error. CI calls
 it through `.ci/run`, which installs ccache from Debian. A test in
 `dv/tests/known_failures.txt` that fails exactly as listed does not fail the
@@ -169,8 +171,10 @@ QEMU user mode (`qemu-riscv64`), because Spike is not served here
 | Formal proofs (arbiter, write buffer and wait bound, history and folds at a 32-bit buffer, return stacks, FTQ at eight entries) | unbounded, k-induction, all passed | | `make formal` |
 | Mutants (48 one-line faults of release 1.0, and 30 rows M049 to M078 for the predictor and the changed BPU lines) | 36 killed, 10 proved equivalent, 2 waived on release 1.0. Of the new rows, 24 killed, 2 proved equivalent and 2 killed by the record proof in runs before the last CI, and M074, M075 and M078 not yet judged | at most 2 waived | `make mutants` |
 | Worst setup slack of the full-size BPU at 3.0 ns, slow corner, no wires | +964.3 ps on release 1.0, +510.9 ps on this tree, total negative slack 0 | no negative slack | `make synth` |
-| Netlist from unknown state, unknown idle inputs | pass in 2,597 cycles on release 1.0, not run on this tree | | `make gates` |
-| Netlist beside the RTL, `four_thread_c` and `reset_traffic` | every output equal in every cycle on release 1.0, not run on this tree | | `make gates-top` |
+| BPU netlist from unknown state, unknown idle inputs | pass in 2,597 cycles on release 1.0 and on this tree | | `make gates` |
+| Predictor netlist from unknown state, unknown idle inputs | pass in 974 cycles on this tree | | `make gates` |
+| BPU netlist beside the RTL, `four_thread_c` and `reset_traffic` | every output equal in every cycle on release 1.0 and on this tree | | `make gates-top` |
+| Predictor netlist beside the RTL, `itp_four_a` and `itp_reset_traffic` | every output equal in every cycle on this tree, with the BPU's RTL and with its netlist | | `make gates-top` |
 | Layout of hc_arb, full size, release 1.0 | pass, worst setup +458.2 ps and hold +35.8 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
 | Layout of hc_regs, full size | pass, worst setup +843.5 ps and hold +39.3 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
 | Layout of hc_btb, 256 sets | pass, worst setup +866.5 ps and hold +23.2 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
@@ -214,7 +218,7 @@ review or probe found, with its reason.
 16. Toggle coverage is gated only for the modules that are mostly continuous logic, and the BTB window-loop exclusions are checked only by the hc_upd unit testbench, because the top-level `window_loop` program holds only conditional branches (verification plan, section Coverage).
 17. The mutant table departs from its rule twice, because its first run started before the table was committed and two rows changed their test after the draw (Mutant campaign, sections Survivors and Rows of the BTB and return-stack units).
 18. Yosys 0.69 with slang died once by SIGSEGV in `make elab` for a cause not found, so `make elab` reruns Yosys once after a death by signal (Hogchoker-BPU sign-off, section Continuous integration).
-19. Of the sign-off runs only `make synth` was repeated after the predictor port group changed hc_bpu_top, hc_tage, hc_btb_slots, hc_upd_pkt and hc_ftq, so `make gates`, `make gates-top` and the layouts of the changed units stand on release 1.0, and the predictor has had no gate-level run (Hogchoker-BPU sign-off, section Synthesis).
+19. Of the sign-off runs only `make synth`, `make gates` and `make gates-top` were repeated after the predictor port group changed hc_bpu_top, hc_tage, hc_btb_slots, hc_upd_pkt and hc_ftq, so the layouts of the changed units stand on release 1.0 (Hogchoker-BPU sign-off, sections Synthesis and Gate-level tests).
 20. The predictor's layout is not finished after one attempt, because detailed routing of the whole block (about 41,000 cells and 25 macros) reached 30% of its first pass in 21 minutes at 15.9 GB with 10,074 violations and was stopped to free the machine; global routing had given +104.7 ps of setup slack at the slow corner (Hogchoker-BPU sign-off, section Place and route).
 21. Predictor target 2 is missed on `fnptr` (ratio 1.056, known failure `itp_mpki_fnptr`) after one attempt, and the gap has not been analysed (verification plan, section Indirect-target predictor).
 22. Most predictor target 2 and 4 ratios are not judged, because the indirect traces give fewer reference mispredictions than the BPU's judging limits, which were reused without being measured again for indirect branches. Unjudged, vdispatch (1.105) and callbacks (1.130) would miss target 2, and threaded (1.63) and indhist285 (1.61) target 4 (verification plan, section Indirect-target predictor).
