@@ -1577,12 +1577,25 @@ it stops with an internal error on the checkers' assertion messages, and
 with ``dv/`` excluded one generated C++ file was still compiling after
 eight minutes.
 
-Toggle coverage is gated for the eight modules that are mostly continuous
+Toggle coverage is gated for the ten modules that are mostly continuous
 logic: ``hc_tage_pred``, ``hc_tage_hash``, ``hc_ghr_fold_push``,
 ``hc_ghr_fold_tree``, ``hc_upd_tage``, ``hc_upd_tage_slot``,
-``hc_ras_restore`` and ``hc_btb_slots``. The report lists the unhit
-toggle points of these modules as signal bit ranges with the missing
-directions. The other modules are listed with their figures only.
+``hc_ras_restore`` and ``hc_btb_slots`` in the BPU, and ``hc_itp_hash``
+and ``hc_itp_pred`` in the indirect-target predictor. The report lists
+the unhit toggle points of these modules as signal bit ranges with the
+missing directions. The other modules are listed with their figures only.
+
+The predictor's compare and select have no module of their own. The tag,
+thread and target compares of the five tables and the provider and
+alternate choice sit in hc_itp_pred, beside the same-row bypass and the
+flops that carry the lookup from i1 to i3. We gate hc_itp_pred whole
+rather than split the RTL for coverage, because the rest of it is
+datapath of the same kind, and its hashes and RAMs are instances of
+hc_itp_hash and hc_ram_1r1w, which are counted under their own names.
+Its RAM read data (``ram_entry_i2``) and the write data and mask ports
+are wider than 256 bits and are not measured, but each table's entry is
+measured through the 64-bit wire ``entry`` of its generate block, and
+the write data through ``write_data``.
 
 ``make coverage`` fails when line or branch coverage of ``rtl/`` is below
 90%, when toggle coverage of any gated module is below 90% of its points
@@ -1635,6 +1648,10 @@ bits that no legal stimulus can move are listed:
 
 * ``hc_tage_hash``: bits 8 to 0 of ``tid_index``, which is the thread ID
   shifted into the top two index bits.
+* ``hc_itp_hash``: bits 6 to 0 of ``tid_index``, the same for the nine
+  index bits of the predictor.
+* ``hc_itp_pred``: bit 4 of ``alternate_select_i2``. The alternate is
+  always a lower table than the provider, so T5 is never the alternate.
 * ``hc_ghr_fold_push``: ``exit_first`` and ``exit_second`` of every table
   and fold kind, except bit ``LENGTH % WIDTH``, which carries the bit that
   leaves the history. The other bits are zero by construction.
@@ -1743,8 +1760,34 @@ bits 21:8 of the field masks of hc_upd_tage and a few wires of the
 allocation choice in hc_upd_tage_slot). They were not analysed one by
 one, because every gated module is above the gate. The modules outside
 the gate are reported too and were not analysed. The lowest are
-hc_itp_upd at 61.2%, hc_itp_regs at 62.7% and hc_regs at 64.2%, and
-hc_itp_hash, which is mostly continuous logic but not gated, has 94.4%.
+hc_itp_upd at 61.2%, hc_itp_regs at 62.7% and hc_regs at 64.2%.
+hc_itp_hash, not yet gated then, had 94.4%.
+
+The two predictor modules joined the gate after that run, and
+``make coverage`` has not been run with them in it. Their figures come
+from a partial run of the 41 top-level tests whose names start with
+``itp_`` on a coverage build (``COVERAGE=1 JOBS=2 dv/run_tests.sh
+'itp_'``), in which 40 passed and ``itp_mpki_fnptr`` failed as listed.
+``python3 scripts/coverage.py --report-only`` merged their data, and its
+report ends in FAIL, as it must, because the run does not cover the whole
+test list. In that run:
+
+================  ==========  ======  ========
+Module            Toggles     Share   Excluded
+================  ==========  ======  ========
+hc_itp_hash       238/238     100%    14
+hc_itp_pred       5574/5768   96.6%   2
+================  ==========  ======  ========
+
+Without the exclusions the two modules had 94.4% and 96.6%. The unhit
+points of hc_itp_pred are bits 46:23, 21, 19:16 and 14:12 of
+``provider_target_i2``, ``alternate_target_i2`` and ``predict_target_i2``,
+and bit 36 of T2's ``write_data``. No ``itp_`` test hits on a target
+with those bits set. ``high_address_far`` does, because it runs
+``vdispatch`` at ``0x7ffffffe0000`` and ``farcall`` moved high. We ran it
+once on the same build and merged its data with that of the partial run
+by hand (no make target repeats this), and then every point of
+hc_itp_pred was hit (5,768 of 5,768).
 
 The top-level test ``window_loop`` reaches neither exclusion of the BTB
 window-loop rule, because its program holds only conditional branches.

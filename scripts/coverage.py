@@ -22,7 +22,8 @@ TARGET = 90.0
 
 # Units whose logic is mostly continuous assignments, so only toggle coverage sees it
 TOGGLE_MODULES = ["hc_tage_pred", "hc_tage_hash", "hc_ghr_fold_push", "hc_ghr_fold_tree",
-                  "hc_upd_tage", "hc_upd_tage_slot", "hc_ras_restore", "hc_btb_slots"]
+                  "hc_upd_tage", "hc_upd_tage_slot", "hc_ras_restore", "hc_btb_slots",
+                  "hc_itp_hash", "hc_itp_pred"]
 
 KEY_FIELD = re.compile(r"\x01(\w+)\x02([^\x01]*)")
 COVER_LINE = re.compile(r"^cover (\w+) (-?\d+)$")

@@ -165,7 +165,8 @@ QEMU user mode (`qemu-riscv64`), because Spike is not served here
 | Top-level tests, bit-exact against the model, predictor attached | 159 passed, 3 known failures (Known issues 1 and 21) | | `make test` (`dv/run_tests.sh`), in `.ci/run` on this tree |
 | Unit tests (hc_ghr, hc_ftq, hc_upd, hc_upd_tage, hc_itp_upd) and model self-test | 10, 15, 23, 17, 16 and 50 passed | | `make test`, in `.ci/run` on this tree |
 | RTL line and branch coverage over the top-level tests | 839 of 839 lines, 437 of 438 branches on release 1.0, and 1,134 of 1,134 lines, 571 of 572 branches with the predictor on this tree, every cover point hit | 90% | `make coverage` |
-| Toggle coverage of the eight modules that are mostly continuous logic | 95.2% (hc_upd_tage) to 100% | 90% | `make coverage` |
+| Toggle coverage of the eight BPU modules that are mostly continuous logic | 95.2% (hc_upd_tage) to 100% | 90% | `make coverage` |
+| Toggle coverage of the predictor's hash (hc_itp_hash) and compare and select (hc_itp_pred), over the 41 `itp_` tests only | 100% and 96.6% (Known issue 30) | 90% | `COVERAGE=1 dv/run_tests.sh 'itp_'`, then `scripts/coverage.py --report-only` |
 | Formal proofs (arbiter, write buffer and wait bound, history and folds at a 32-bit buffer, return stacks, FTQ at eight entries) | unbounded, k-induction, all passed | | `make formal` |
 | Mutants (48 one-line faults of release 1.0, and 30 rows M049 to M078 for the predictor and the changed BPU lines) | 36 killed, 10 proved equivalent, 2 waived on release 1.0. Of the new rows, 24 killed, 2 proved equivalent and 2 killed by the record proof in runs before the last CI, and M074, M075 and M078 not yet judged | at most 2 waived | `make mutants` |
 | Worst setup slack of the full-size BPU at 3.0 ns, slow corner, no wires | +964.3 ps on release 1.0, +510.9 ps on this tree, total negative slack 0 | no negative slack | `make synth` |
@@ -225,3 +226,4 @@ review or probe found, with its reason.
 27. Mutants M055 and M056 (record valid bits) pass every top-level test, because the BPU never retires a handle twice or before allocating it, so only the record proof kills them (Mutant campaign).
 28. The predictor's sweep proof (task `sweeps` of `itp_upd`) is not in `make formal`, because its PDR run took from 14 s to over 25 minutes between runs and would risk its 30-minute limit in CI, so its properties are checked only by bound assertions in simulation (verification plan, section Formal proofs).
 29. No whole `.ci/run` has finished on this tree, and its two-core time with the predictor was not measured, because the eight-core run on a machine shared with a layout and test builds had not reached the end of its mutants when the tree was written (Hogchoker-BPU sign-off, section Continuous integration).
+30. `make coverage` has not been run since hc_itp_hash and hc_itp_pred joined its toggle gate, so their figures come from a partial run of the 41 `itp_` tests, in which hc_itp_pred misses high target bits that `high_address_far` reaches (verification plan, section Coverage).
