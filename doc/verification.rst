@@ -1440,7 +1440,9 @@ them.
        a cycle with packets and neither a buffered nor an aging write, an
        oldest packet held back two cycles in a row, a packet still held
        seven cycles after its enqueue, an enqueue into a full buffer and a
-       drop with room
+       drop with room. At ``hc_itp_upd`` it also ties its sweep counters to
+       the unit's sweep row, t4 packet, aging row pointers and priority
+       bits, as the sweep proof does
    * - ``hc_chk_itp_train``
      - ``hc_itp_upd``
      - The t3 statistics follow the training and its outcome, an allocation
@@ -1465,10 +1467,14 @@ few wire declarations of the unit were known from a search for its bound
 signal names when the checker was written, and the change of
 ``hc_chk_wbuf`` for the shared tagged port was written with that RTL at
 hand. Every other checker, the model, the top-level testbench and the
-four unit testbenches were written without reading the RTL they check.
+four unit testbenches were written without reading the RTL they check,
+apart from the ``g_state`` block of ``hc_chk_itp_writes`` (below).
 
 The indirect-target checkers see ``hc_itp_top`` only through its ports
-and ``mon_*`` wires, and its units only through their ports. The write
+and ``mon_*`` wires, and its units mostly through their ports. The
+``g_state`` block of ``hc_chk_itp_writes`` names registers of
+hc_itp_upd and was written with its RTL at hand (section Sweep proof of
+hc_itp_upd). The write
 buffer's packets are not among these, so ``hc_chk_itp_writes`` keeps a
 lower and an upper bound on the packets held instead of following each
 packet. While no aging write has happened the bounds are equal and the
@@ -1818,9 +1824,12 @@ checks them in real traffic. The indirect-target jobs have theirs in
 ``hc_chk_itp_writes.sv``, bound into ``hc_itp_pred``, ``hc_itp_rec`` and
 ``hc_itp_upd``.
 
-The indirect-target harnesses read only the ports of their unit, so
-where k-induction would need internal state to rule out unreachable
-states, they are proved by abc pdr instead.
+The indirect-target harnesses were written from the ports of their unit
+alone, so where k-induction would need internal state to rule out
+unreachable states, ``itp_rec`` and the ``buffer`` task of ``itp_upd``
+are proved by abc pdr instead. The ``sweeps`` task of ``itp_upd`` is the
+exception. It names registers of the unit in helper invariants (section
+Sweep proof of hc_itp_upd).
 
 .. list-table::
    :header-rows: 1
@@ -1940,7 +1949,9 @@ states, they are proved by abc pdr instead.
        and goes to the next row of its table, a pending sweep row gives
        its port up only to a buffered write and never two cycles in a
        row, and an aging sweep ends right after the last row of every
-       table. Buffered writes are whole rows. Task ``buffer``: the lower
+       table. Buffered writes are whole rows. Helper invariants tie the
+       harness's sweep counters to the unit's row pointers. Task
+       ``buffer``: the lower
        and upper bounds on the packets held, as in ``hc_chk_itp_writes``,
        allow every buffered write, drop and enqueue, a cycle with packets
        has a buffered or an aging write, the oldest packet is never held
@@ -1948,20 +1959,20 @@ states, they are proved by abc pdr instead.
        its enqueue. The cover task fills the buffer during an aging sweep
        and shows each side losing one meeting and writing in the next
        cycle.
-     - abc pdr (``sweeps``, ``buffer``), btor btormc (cover)
-     - unbounded, cover to depth 540
-     - 10 min 6 s for the three tasks side by side (``buffer`` 10 min 5 s,
-       ``cover`` 5 min 32 s, ``sweeps`` 5 min 28 s). Alone, ``sweeps``
-       took 1 min 1 s and ``cover`` 3 min 36 s. In a ``.ci/run`` on a
-       loaded eight-core machine ``sweeps`` was still running after 25
-       minutes, close to its 30-minute limit, so the task is left out of
-       ``formal/itp_upd.sby`` and ``make formal``. Its properties run only
-       as the bound assertions of ``hc_chk_itp_writes``
+     - smtbmc bitwuzla (``sweeps``), abc pdr (``buffer``), btor btormc
+       (cover)
+     - unbounded (``sweeps`` by induction, 2), cover to depth 540
+     - 9 min 7 s for the three tasks in ``make -j2 formal-itp_upd``
+       (``buffer`` 9 min 6 s, ``cover`` 4 min 45 s, ``sweeps`` 8 s), 810 s
+       of CPU time in all. Alone, ``sweeps`` took 2.5 to 3.9 s (section
+       Sweep proof of hc_itp_upd) and, in an earlier run, ``cover`` 3 min
+       36 s
 
 Run times are those of each job in an earlier run of ``make -j3 formal``
 on an eight-core machine with other builds running. That run took 7 min
 35 s in all, and its log is not kept. The indirect-target jobs were timed
-later, on their own on a loaded eight-core machine. In the CI runs on two
+later, on their own on a loaded eight-core machine, ``itp_upd`` last on
+six of its cores with ``make -j2``. In the CI runs on two
 and on eight cores of Hogchoker-BPU sign-off (section Continuous
 integration, ``make formal`` inside ``.ci/run``), which predate the
 indirect-target jobs, the longest proof, ``ghr``, took
@@ -2017,6 +2028,85 @@ Job           Fault                                            Result
                                                                512
 ``itp_upd``   Buffered writes not seen after a blocked cycle   Lose-once assertion fails at step 517
 ============  ===============================================  ======================================
+
+Sweep proof of hc_itp_upd
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sweep properties were first proved by abc pdr from the ports alone.
+Between runs of the same task PDR took from 14 s to more than 25
+minutes, and the task was left out of ``make formal`` for that reason.
+PDR has to find for itself how each counter of the harness follows a row
+pointer of the unit, which we take to be why its time varied so much.
+The task is now proved by k-induction with smtbmc and bitwuzla at depth
+2, with helper invariants that state the relation directly:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Helper invariant
+     - Unit state named
+   * - While the initialization sweep runs, the harness's cycle count
+       equals the sweep row, its flag of the cycle before is set from the
+       second sweep cycle on, and the sweep is not yet marked finished.
+       After the sweep the count is 512, and the sweep is marked finished
+       from the second cycle after it
+     - ``init_row``
+   * - While the initialization sweep runs, no packet is in t4
+     - ``pkt_write_t4``
+   * - While an aging sweep runs, the rows that the harness saw written to
+       table ``j`` equal the table's done bit above its row pointer (512
+       for a finished table)
+     - ``u_age.table_done``, ``u_age.row_pointer``
+   * - A table whose aging row lost the port in the cycle before has its
+       priority bit set
+     - ``u_wbuf.sweep_priority``
+
+The helpers are assertions like the others, so the proof rests on no
+more than before. If one of them failed, the task would fail. Unlike the
+rest of the predictor's harnesses they were written with the unit's RTL
+at hand, because they name its registers. The same relations run in
+simulation in the ``g_state`` block of ``hc_chk_itp_writes``, at its
+binding into hc_itp_upd. Its binding into hc_itp_top has no such state
+to connect and turns the block off (``STATE_SEEN``).
+
+Each of these runs was one ``sby -f itp_upd.sby sweeps``, on six cores of
+an eight-core machine that was running a layout and other builds. The yices,
+boolector and PDR runs used copies of ``itp_upd.sby`` with only the engine
+changed. CPU time is user and system time of sby and every process it
+started.
+
+================  ====  =============  =============
+Engine            Runs  Wall time      CPU time
+================  ====  =============  =============
+smtbmc bitwuzla   5     2.5 to 3.9 s   3.3 to 5.0 s
+smtbmc yices      3     2.8 to 3.1 s   3.4 to 3.7 s
+smtbmc boolector  3     4.1 to 4.5 s   4.8 to 5.3 s
+abc pdr           3     16 to 20 s     17.0 to 19.8 s
+================  ====  =============  =============
+
+With the helpers PDR also finishes, in under 20 s in three runs, but we
+keep smtbmc, whose induction at a fixed depth of 2 leaves its run time
+little room to vary.
+
+To see that the task can still fail, we ran it on copies of the RTL with
+one fault each. None passed. The base case runs only two steps, so a
+fault that shows only after the 512 cycles of the initialization sweep
+is caught by the induction, which then fails. The task ends UNKNOWN,
+and ``make formal`` fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Result
+   * - A table's aging sweep done after row 510
+     - Induction fails
+   * - Priority bits never flip
+     - Induction fails
+   * - Initialization sweep ends after row 510
+     - Induction fails
+   * - Aging sweep may start during the initialization sweep
+     - Induction fails, and a bounded run with btormc fails at step 2
 
 What the harnesses leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -173,6 +173,30 @@ module fv_itp_upd (
   end
 `endif
 
+`ifdef FV_SWEEPS
+  // Unit state behind the counters
+  // Without these the induction would have to run through a whole sweep, so we
+  // tie each counter of the harness to the row pointer of the unit that it
+  // follows, and the lost-port flag to the table's priority bit.
+  always_comb begin
+    if (rst_n) begin
+      if (init_busy) begin
+        assert (init_count == {1'b0, u_upd.init_row});
+        assert (init_before == (init_count != '0) && !init_done);
+        assert (u_upd.pkt_write_t4 == '0);
+      end else begin
+        assert (init_count == 10'(HC_ITP_SWEEP_ROWS));
+        assert (init_done == !init_before);
+      end
+      for (int j = 0; j < TABLES; j++) begin
+        if (age_busy)
+          assert (age_rows[j] == {u_upd.u_age.table_done[j], u_upd.u_age.row_pointer[9*j+:9]});
+        if (age_lost[j]) assert (u_upd.u_wbuf.sweep_priority[j]);
+      end
+    end
+  end
+`endif
+
   // Write buffer, with bounds on the packets held
   logic [2:0] held_min;
   logic [2:0] held_max;

@@ -6,7 +6,9 @@ module hc_chk_itp_writes #(
     // 0 at the second binding of one design, so that events are counted once
     parameter bit COUNTS = 1'b1,
     // 1 where rst_n is the port reset, ahead of the unit's two-flop synchronizer
-    parameter bit SYNC_RESET = 1'b0
+    parameter bit SYNC_RESET = 1'b0,
+    // 1 where the unit's sweep state below is connected
+    parameter bit STATE_SEEN = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,7 +23,14 @@ module hc_chk_itp_writes #(
     input logic init_busy,
     input logic age_busy,
     input logic pkt_enqueue,
-    input logic pkt_drop
+    input logic pkt_drop,
+
+    // unit state
+    input logic [ 8:0] init_row,
+    input logic [ 4:0] packet_t4,
+    input logic [44:0] age_pointer,
+    input logic [ 4:0] age_done,
+    input logic [ 4:0] sweep_priority
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -204,6 +213,43 @@ module hc_chk_itp_writes #(
       else $error("%m: T%0d buffered write to row %0d with mask %h", j + 1, row, mask);
     end
   endgenerate
+
+  // Unit state behind the counters
+  // The proof of the sweeps needs these ties to close its induction in two
+  // steps, so they are checked here too.
+  if (STATE_SEEN) begin : g_state
+    init_row_followed :
+    assert property (@(posedge clk) disable iff (!reset_n)
+      init_busy |-> init_count == {1'b0, init_row} && init_before == (init_count != '0) && !init_done)
+    else $error("%m: initialization sweep at row %0d after %0d cycles", init_row, init_count);
+
+    init_count_final :
+    assert property (@(posedge clk) disable iff (!reset_n)
+      !init_busy |-> init_count == 10'(HC_ITP_SWEEP_ROWS) && init_done == !init_before)
+    else $error("%m: initialization sweep over after %0d cycles", init_count);
+
+    init_no_t4_packet :
+    assert property (@(posedge clk) disable iff (!reset_n) init_busy |-> packet_t4 == '0)
+    else $error("%m: t4 packet %b during the initialization sweep", packet_t4);
+
+    for (genvar t = 0; t < TABLES; t++) begin : g_table
+      age_pointer_followed :
+      assert property (@(posedge clk) disable iff (!reset_n)
+        age_busy |-> age_rows[t] == {age_done[t], age_pointer[9*t+:9]})
+      else
+        $error(
+            "%m: T%0d aging pointer %0d done %b, %0d rows written",
+            t + 1,
+            age_pointer[9*t+:9],
+            age_done[t],
+            age_rows[t]
+        );
+
+      age_lost_gives_priority :
+      assert property (@(posedge clk) disable iff (!reset_n) age_lost[t] |-> sweep_priority[t])
+      else $error("%m: T%0d aging row lost the port and the sweep has no priority", t + 1);
+    end
+  end
 
   // Write buffer
   // The packets are not seen, so we keep bounds on how many are held. Every packet

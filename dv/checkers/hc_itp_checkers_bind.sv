@@ -79,20 +79,26 @@ bind hc_itp_top hc_chk_itp_records #(
 
 bind hc_itp_top hc_chk_itp_writes #(
     .COUNTS    (1'b0),
-    .SYNC_RESET(1'b1)
+    .SYNC_RESET(1'b1),
+    .STATE_SEEN(1'b0)
 ) u_chk_itp_writes (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .sweep_due  (itp_ready),
-    .wr_en      (mon_wr_en),
-    .wr_row     (mon_wr_row),
-    .wr_data    (mon_wr_data),
-    .wr_mask    (mon_wr_mask),
-    .wr_source  (mon_wr_source),
-    .init_busy  (mon_init_busy),
-    .age_busy   (mon_age_busy),
-    .pkt_enqueue(mon_pkt_enqueue),
-    .pkt_drop   (mon_pkt_drop)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .sweep_due     (itp_ready),
+    .wr_en         (mon_wr_en),
+    .wr_row        (mon_wr_row),
+    .wr_data       (mon_wr_data),
+    .wr_mask       (mon_wr_mask),
+    .wr_source     (mon_wr_source),
+    .init_busy     (mon_init_busy),
+    .age_busy      (mon_age_busy),
+    .pkt_enqueue   (mon_pkt_enqueue),
+    .pkt_drop      (mon_pkt_drop),
+    .init_row      (9'd0),
+    .packet_t4     (5'd0),
+    .age_pointer   (45'd0),
+    .age_done      (5'd0),
+    .sweep_priority(5'd0)
 );
 
 // Tables that are not written by the aging sweep are bypassed with the written entry
@@ -159,7 +165,12 @@ bind hc_itp_upd hc_chk_itp_writes u_chk_itp_writes (
     .init_busy(init_busy),
     .age_busy(age_busy),
     .pkt_enqueue(pkt_enqueue_t4),
-    .pkt_drop(pkt_drop_t4)
+    .pkt_drop(pkt_drop_t4),
+    .init_row(init_row),
+    .packet_t4(pkt_write_t4),
+    .age_pointer(u_age.row_pointer),
+    .age_done(u_age.table_done),
+    .sweep_priority(u_wbuf.sweep_priority)
 );
 
 bind hc_itp_upd hc_chk_itp_train u_chk_itp_train (
