@@ -936,8 +936,15 @@ still match the digest the run recorded (otherwise it runs them again).
 Every Verilator build of ``make ci`` compiles through ccache with its
 cache in ``build/ccache``. A mutant copy is built with its Verilated code
 split into small files (``--output-split``, ``--output-split-cfuncs``),
-so ccache recompiles only the files that its fault changed, and the
-copy's testbench is built once for all the tests of its row. A mutant's
+without module inlining (``-fno-inline``) and without the DFG optimizer
+(``-fno-dfg``), so ccache recompiles only the files of the module that
+its fault changed, and the copy's testbench is built once for all the
+tests of its row. With inlining, every module lands in one class, and
+the DFG pass numbers its temporaries across the whole design, so a fault
+renamed code in most files. A top-level copy then hit ccache for 3 to
+12% of its objects and took about 500 s of CPU to build, and without both
+it hits for over 99% and builds in about 25 s (measured on a copy with
+the fault of M031, built after an unfaulted copy with the same flags). A mutant's
 top-level tests stop at their first failure that is not a known failure.
 
 A test that is listed in ``dv/tests/known_failures.txt`` and fails with
