@@ -231,3 +231,4 @@ review or probe found, with its reason.
 28. The predictor's sweep proof (task `sweeps` of `itp_upd`) closes by k-induction only with helper invariants that name the unit's row pointers and priority bits, so that part of its harness was written with the RTL at hand, unlike the rest of the predictor's harnesses. The task took 2.5 to 3.9 s in five runs on its own and 8 s beside the other two tasks of `make -j2 formal-itp_upd` (verification plan, section Sweep proof of hc_itp_upd).
 29. No whole `.ci/run` has finished on this tree, and its two-core time with the predictor was not measured, because the eight-core run on a machine shared with a layout and test builds had not reached the end of its mutants when the tree was written (Hogchoker-BPU sign-off, section Continuous integration).
 30. `make coverage` has not been run since hc_itp_hash and hc_itp_pred joined its toggle gate, so their figures come from a partial run of the 41 `itp_` tests, in which hc_itp_pred misses high target bits that `high_address_far` reaches (verification plan, section Coverage).
+31. The judging limit of target 2 (2,000 reference mispredictions) does not keep the seed spread of `fnptr` inside the 5% margin, because ten testbench seeds give ratios from 1.034 to 1.057 on that trace, so its verdict depends on the seed (verification plan, section Target 2 on fnptr).
