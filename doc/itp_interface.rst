@@ -56,7 +56,9 @@ Port                Width  Meaning
 ==================  =====  ========================================================
 
 Both come from flops. ``itp_hit`` is low while the predictor is in reset,
-during its initialization sweep and with ``CTRL.EN`` clear.
+during its initialization sweep and for every lookup that sampled
+``CTRL.EN`` clear in i1, so hits stop and start two cycles after a write
+of ``CTRL.EN``.
 
 Allocation (in, BPU s3)
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -166,8 +168,8 @@ Lookup read and buffered write on one row of a table             The write goes.
 Lookup read and aging-sweep write on one row of a table          The write goes. i2 takes an entry of all zeros, a
                                                                  miss in that table.
 Buffered write and aging-sweep write for one table               The table's priority bit decides, and flips.
-Training read and allocation of one handle                       The allocation wins: the record is written and its
-                                                                 valid bit set, and the training finds the record
+Training read and allocation of one handle                       The allocation wins: the record is written with the
+                                                                 lookup's valid bit, and the training finds the record
                                                                  invalid and counts ``NO_RECORD``. The BPU never
                                                                  presents this, because a handle it frees is
                                                                  allocated the next cycle at the earliest.

@@ -304,8 +304,11 @@ Reset
 
 The predictor and the BPU form one clock and reset domain. The
 predictor's ``rst_n`` is the BPU's, synchronized on deassertion by a
-two-flop synchronizer of the same kind, so both internal resets end in
-the same cycle. A reset of one block alone is not supported. Every
+two-flop synchronizer of its own. In simulation both internal resets end
+in the same cycle, but when ``rst_n`` rises close to a clock edge the two
+synchronizers can resolve a cycle apart. Nothing depends on the same
+cycle, because every cross-block valid stays low until the BPU's own
+1,024-cycle sweep has ended. A reset of one block alone is not supported. Every
 cross-block signal goes from a flop of one block to logic of the other
 within one cycle, and an asynchronous reset of one block would change
 those signals between clock edges, so the other block could take half an

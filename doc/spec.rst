@@ -177,7 +177,11 @@ of the BTB's reach. Its target is the start of the next window,
 in s3 (section Indirect-target predictor port). The code alone decides this.
 A not-taken mispredict record rewrites only the type and compressed flag of
 its slot (section BTB update), so a far slot can end up with another type,
-and it keeps the next window as its target.
+and it keeps the next window as its target. The one exception is a far
+slot that has become a return: with ``CTRL.RAS_EN`` set it takes the top
+of the thread's return stack, as every return does. A correct backend
+never reports a return as not taken, so only a malformed record gets
+there.
 
 The slots of the block are the slots in the window whose offset is at
 most the end offset. These are the slots reported at the fetch-target

@@ -224,7 +224,7 @@ review or probe found, with its reason.
 21. Predictor target 2 is missed on `fnptr` (ratio 1.056, known failure `itp_mpki_fnptr`) after two attempts, because 113 of the 188 extra mispredictions are an indirect call that loses its BTB slot in a window of three branches and gets it back only at retire, so the predictor is not consulted, and no rule change of the predictor moved the seed-free ratio of 1.043 (verification plan, section Target 2 on fnptr).
 22. Most predictor target 2 and 4 ratios are not judged, because the indirect traces give fewer reference mispredictions than the BPU's judging limits, which were reused without being measured again for indirect branches. Unjudged, vdispatch (1.105) and callbacks (1.130) would miss target 2, and threaded (1.63) and indhist285 (1.61) target 4 (verification plan, section Indirect-target predictor).
 23. Returns into far code are missed although the return stack holds their address, because a return gets a BTB slot only while its target is in reach (1,038 of 3,099 returns of `farcall` mispredicted by design and reference alike) (verification plan, section Indirect-target predictor).
-24. Dispatch-heavy code with little conditional history is poorly separated, because the predictor's index takes only nine path bits and its tag none (the reference run mispredicts 62% of the indirect branches of `interp`) (indirect-target predictor specification, section Lookup).
+24. Dispatch-heavy code with little conditional history is poorly separated, because the predictor's index takes only nine path bits and its tag none (the reference run mispredicts 62% of the indirect branches of `interp`), and two indirect branches in one 32-byte window share a tag, because the tag takes `pc[28:5]` and no path bits (indirect-target predictor specification, section Lookup).
 25. The hc_itp_upd unit testbench and its reference were written by the designer of the unit, so they are not independent of it, unlike the model and the top-level testbench (verification plan, section Indirect-target predictor).
 26. The predictor's write-buffer checker follows only bounds on the packets held, because the packets are not observable, so during an aging sweep its buffer rules are weaker than the specification (verification plan, section Bound checkers).
 27. Mutants M055 and M056 (record valid bits) pass every top-level test, because the BPU never retires a handle twice or before allocating it, so only the record proof kills them (Mutant campaign).
@@ -232,3 +232,5 @@ review or probe found, with its reason.
 29. No whole `.ci/run` has finished on this tree, and its two-core time with the predictor was not measured, because the eight-core run on a machine shared with a layout and test builds had not reached the end of its mutants when the tree was written (Hogchoker-BPU sign-off, section Continuous integration).
 30. `make coverage` has not been run since hc_itp_hash and hc_itp_pred joined its toggle gate, so their figures come from a partial run of the 41 `itp_` tests, in which hc_itp_pred misses high target bits that `high_address_far` reaches (verification plan, section Coverage).
 31. The judging limit of target 2 (2,000 reference mispredictions) does not keep the seed spread of `fnptr` inside the 5% margin, because ten testbench seeds give ratios from 1.034 to 1.057 on that trace, so its verdict depends on the seed (verification plan, section Target 2 on fnptr).
+32. The BPU and the predictor each synchronize `rst_n` with a two-flop synchronizer of their own, so when `rst_n` rises close to a clock edge their internal resets, and `bpu_ready` and `itp_ready`, can end a cycle apart, which simulation never shows and the testbench's check of equal ready signals cannot catch. Nothing crosses the blocks until the BPU's sweep ends, so no request is lost (indirect-target predictor specification, section Reset).
+33. A lookup that reads a row in the cycle the aging sweep writes it misses in that table, because the bypass hands i2 an all-zero entry rather than the entry with its useful bit cleared, so during a sweep some lookups lose their provider and may allocate over a live entry (indirect-target predictor interface, section Where requests meet).
