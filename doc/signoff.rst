@@ -898,6 +898,16 @@ only as two halves against the port budgets of ``syn/pnr.sdc``. The top
 level is too large to lay out on our machine, so there is no routed
 top-level timing and no top-level hold check.
 
+hc_tage has changed since release 1.0 (the s3 indirect target and
+override, and the ends-at-indirect flag), so its layout stands on
+release 1.0. One attempt on this tree, with 2 threads beside the
+predictor's layout, reached detailed routing 13 minutes after it started
+and was in the second pass of the detailed router (2,009 violations left
+at 40% of the pass) when the machine's available memory fell below
+1.5 GB, 48 minutes in. A guard script that we ran beside it stopped it
+there, because the predictor's detailed router held 16.4 GB and hc_tage's
+4.5 GB. It has to run again with the machine to itself.
+
 Indirect-target predictor
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
