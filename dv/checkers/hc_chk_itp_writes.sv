@@ -30,7 +30,11 @@ module hc_chk_itp_writes #(
     input logic [ 4:0] packet_t4,
     input logic [44:0] age_pointer,
     input logic [ 4:0] age_done,
-    input logic [ 4:0] sweep_priority
+    input logic [ 4:0] sweep_priority,
+    input logic [ 2:0] buffer_count,
+    input logic [ 1:0] buffer_head,
+    input logic [ 1:0] buffer_tail,
+    input logic [19:0] buffer_pending
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -319,6 +323,72 @@ module hc_chk_itp_writes #(
   enqueue_or_drop :
   assert property (@(posedge clk) disable iff (!reset_n) !(pkt_enqueue && pkt_drop))
   else $error("%m: packet enqueued and dropped in one cycle");
+
+  // Buffer state behind the bounds
+  // The buffer proof needs these to close its induction in two steps, so they
+  // are checked here too. The packet p places behind the head must have been
+  // enqueued within the last 7 - 2p cycles, or 6 - 2p while one of the head's
+  // tables has the sweep's priority.
+  if (STATE_SEEN) begin : g_buffer_state
+    wire [TABLES-1:0] head_pending = buffer_pending[TABLES*buffer_head+:TABLES];
+    wire              head_slow = (head_pending & sweep_priority) != '0;
+
+    buffer_count_in_range :
+    assert property (@(posedge clk) disable iff (!reset_n)
+      buffer_count <= 3'd4 && buffer_tail == buffer_head + buffer_count[1:0])
+    else
+      $error(
+          "%m: buffer head %0d tail %0d holds %0d packets", buffer_head, buffer_tail, buffer_count
+      );
+
+    buffer_empty_in_init :
+    assert property (@(posedge clk) disable iff (!reset_n)
+      init_busy |-> buffer_count == '0 && packet_t4 == '0)
+    else $error("%m: %0d packets held during the initialization sweep", buffer_count);
+
+    buffer_count_bounded :
+    assert property (@(posedge clk) disable iff (!reset_n)
+      held_min <= buffer_count && buffer_count <= held_max)
+    else
+      $error(
+          "%m: buffer holds %0d packets, bounds are %0d and %0d", buffer_count, held_min, held_max
+      );
+
+    buffer_blocked_head :
+    assert property (@(posedge clk) disable iff (!reset_n)
+      blocked_before |-> buffer_count != '0 && !head_slow)
+    else $error("%m: head blocked in the cycle before and still has the sweep's priority");
+
+    for (genvar s = 0; s < 4; s++) begin : g_slot
+      buffer_slot_pending :
+      assert property (@(posedge clk) disable iff (!reset_n)
+        (3'(2'(s - buffer_head)) < buffer_count) == (buffer_pending[TABLES*s+:TABLES] != '0))
+      else
+        $error(
+            "%m: slot %0d pending %b with head %0d and %0d packets",
+            s,
+            buffer_pending[TABLES*s+:TABLES],
+            buffer_head,
+            buffer_count
+        );
+    end
+
+    for (genvar p = 0; p < 4; p++) begin : g_place
+      wire [6:0] window = 7'((8'd1 << (7 - 2 * p - int'(head_slow))) - 8'd1);
+      wire [2:0] enqueued = 3'($countones(recent_enqueues & window));
+
+      buffer_place_in_time :
+      assert property (@(posedge clk) disable iff (!reset_n)
+        p < buffer_count |-> enqueued >= buffer_count - 3'(p))
+      else
+        $error(
+            "%m: %0d packets held, place %0d has only %0d enqueues in its window",
+            buffer_count,
+            p,
+            enqueued
+        );
+    end
+  end
 
   // Sweep meetings, for the testbench report
   always_ff @(posedge clk) begin

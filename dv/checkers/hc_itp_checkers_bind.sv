@@ -98,7 +98,11 @@ bind hc_itp_top hc_chk_itp_writes #(
     .packet_t4     (5'd0),
     .age_pointer   (45'd0),
     .age_done      (5'd0),
-    .sweep_priority(5'd0)
+    .sweep_priority(5'd0),
+    .buffer_count  (3'd0),
+    .buffer_head   (2'd0),
+    .buffer_tail   (2'd0),
+    .buffer_pending(20'd0)
 );
 
 // Tables that are not written by the aging sweep are bypassed with the written entry
@@ -170,7 +174,11 @@ bind hc_itp_upd hc_chk_itp_writes u_chk_itp_writes (
     .packet_t4(pkt_write_t4),
     .age_pointer(u_age.row_pointer),
     .age_done(u_age.table_done),
-    .sweep_priority(u_wbuf.sweep_priority)
+    .sweep_priority(u_wbuf.sweep_priority),
+    .buffer_count(u_wbuf.count_q),
+    .buffer_head(u_wbuf.head_ptr),
+    .buffer_tail(u_wbuf.tail_ptr),
+    .buffer_pending(u_wbuf.pending)
 );
 
 bind hc_itp_upd hc_chk_itp_train u_chk_itp_train (
