@@ -240,6 +240,40 @@ module fv_itp_upd (
   end
 `endif
 
+`ifdef FV_BUFFER
+  // Unit state behind the bounds
+  // The wait bound spans seven cycles, too long for a short induction, so we
+  // say how far along each held packet is. The head leaves in this cycle
+  // unless one of its tables has the sweep's priority, and in the next one
+  // otherwise, and every packet behind it takes up to two cycles more. The
+  // packet p places behind the head must then have been enqueued within the
+  // last 7 - 2p cycles, or 6 - 2p while the head may still need two.
+  wire  [       2:0] packets = u_upd.u_wbuf.count_q;
+  wire  [       1:0] head = u_upd.u_wbuf.head_ptr;
+  wire  [       1:0] tail = u_upd.u_wbuf.tail_ptr;
+  wire  [      19:0] slot_pending = u_upd.u_wbuf.pending;
+  wire  [TABLES-1:0] head_pending = slot_pending[TABLES*head+:TABLES];
+  wire               head_slow = (head_pending & u_upd.u_wbuf.sweep_priority) != '0;
+  logic [       6:0] window;
+
+  always_comb begin
+    window = '0;
+    if (rst_n) begin
+      assert (packets <= 3'd4 && tail == head + packets[1:0]);
+      for (int s = 0; s < 4; s++) begin
+        assert ((3'(2'(s - head)) < packets) == (slot_pending[TABLES*s+:TABLES] != '0));
+      end
+      if (init_busy) assert (packets == '0 && u_upd.pkt_write_t4 == '0);
+      assert (held_min <= packets && packets <= held_max && held_max <= 3'd4);
+      if (blocked_before) assert (packets != '0 && !head_slow);
+      for (int p = 0; p < 4; p++) begin
+        window = 7'((8'd1 << (7 - 2 * p - int'(head_slow))) - 8'd1);
+        if (p < packets) assert (3'($countones(recent_enqueues & window)) >= packets - 3'(p));
+      end
+    end
+  end
+`endif
+
   // A full buffer during a sweep, and a meeting lost by each side
   // The cover search is far faster with no trainings during the first sweep, and
   // the BPU retires nothing then.

@@ -6,14 +6,14 @@ cover
 [options]
 prove: mode prove
 prove: timeout 1800
-sweeps: depth 2
+prove: depth 2
 cover: mode cover
 cover: depth 540
 cover: timeout 1800
 
 [engines]
 sweeps: smtbmc bitwuzla
-buffer: abc pdr
+buffer: smtbmc bitwuzla
 cover: btor btormc
 
 [script]
