@@ -1492,7 +1492,8 @@ them.
        seven cycles after its enqueue, an enqueue into a full buffer and a
        drop with room. At ``hc_itp_upd`` it also ties its sweep counters to
        the unit's sweep row, t4 packet, aging row pointers and priority
-       bits, as the sweep proof does
+       bits, and its packet bounds and enqueue history to the buffer's
+       count, pointers and pending writes, as the two proofs do
    * - ``hc_chk_itp_train``
      - ``hc_itp_upd``
      - The t3 statistics follow the training and its outcome, an allocation
@@ -1518,15 +1519,16 @@ signal names when the checker was written, and the change of
 ``hc_chk_wbuf`` for the shared tagged port was written with that RTL at
 hand. Every other checker, the model, the top-level testbench and the
 four unit testbenches were written without reading the RTL they check,
-apart from the ``g_state`` block of ``hc_chk_itp_writes`` (below).
+apart from the ``g_state`` and ``g_buffer_state`` blocks of
+``hc_chk_itp_writes`` (below).
 
 The indirect-target checkers see ``hc_itp_top`` only through its ports
 and ``mon_*`` wires, and its units mostly through their ports. The
-``g_state`` block of ``hc_chk_itp_writes`` names registers of
-hc_itp_upd and was written with its RTL at hand (section Sweep proof of
-hc_itp_upd). The write
-buffer's packets are not among these, so ``hc_chk_itp_writes`` keeps a
-lower and an upper bound on the packets held instead of following each
+``g_state`` and ``g_buffer_state`` blocks of ``hc_chk_itp_writes`` name
+registers of hc_itp_upd and were written with its RTL at hand (sections
+Sweep proof of hc_itp_upd and Buffer proof of hc_itp_upd). The write
+buffer's packets themselves are not seen, so ``hc_chk_itp_writes`` keeps
+a lower and an upper bound on the packets held instead of following each
 packet. While no aging write has happened the bounds are equal and the
 buffer checks are exact. During a sweep a packet whose writes span two
 cycles makes the lower bound fall too early, so the buffer rules are
@@ -1876,10 +1878,10 @@ checks them in real traffic. The indirect-target jobs have theirs in
 
 The indirect-target harnesses were written from the ports of their unit
 alone, so where k-induction would need internal state to rule out
-unreachable states, ``itp_rec`` and the ``buffer`` task of ``itp_upd``
-are proved by abc pdr instead. The ``sweeps`` task of ``itp_upd`` is the
-exception. It names registers of the unit in helper invariants (section
-Sweep proof of hc_itp_upd).
+unreachable states, ``itp_rec`` is proved by abc pdr instead. The
+``sweeps`` and ``buffer`` tasks of ``itp_upd`` are the exception. They
+name registers of the unit in helper invariants (sections Sweep proof of
+hc_itp_upd and Buffer proof of hc_itp_upd).
 
 .. list-table::
    :header-rows: 1
@@ -2006,17 +2008,21 @@ Sweep proof of hc_itp_upd).
        allow every buffered write, drop and enqueue, a cycle with packets
        has a buffered or an aging write, the oldest packet is never held
        back two cycles in a row, and no packet is held seven cycles after
-       its enqueue. The cover task fills the buffer during an aging sweep
+       its enqueue. Helper invariants tie the bounds to the buffer's count
+       and each held packet to its place in the enqueue history. The cover
+       task fills the buffer during an aging sweep
        and shows each side losing one meeting and writing in the next
        cycle.
-     - smtbmc bitwuzla (``sweeps``), abc pdr (``buffer``), btor btormc
-       (cover)
-     - unbounded (``sweeps`` by induction, 2), cover to depth 540
-     - 9 min 7 s for the three tasks in ``make -j2 formal-itp_upd``
-       (``buffer`` 9 min 6 s, ``cover`` 4 min 45 s, ``sweeps`` 8 s), 810 s
-       of CPU time in all. Alone, ``sweeps`` took 2.5 to 3.9 s (section
-       Sweep proof of hc_itp_upd) and, in an earlier run, ``cover`` 3 min
-       36 s
+     - smtbmc bitwuzla (``sweeps``, ``buffer``), btor btormc (cover)
+     - unbounded (``sweeps`` and ``buffer`` by induction, 2), cover to
+       depth 540
+     - 3 min 34 s and 4 min 20 s for the three tasks in two runs of
+       ``make -j2 formal-itp_upd`` (``cover`` 3 min 33 s and 4 min 19 s,
+       ``sweeps`` 5 s, ``buffer`` 3 s), 221 s and 268 s of CPU time in
+       all, against 9 min 7 s and 810 s while ``buffer`` ran on PDR. Alone, ``sweeps`` took 2.5 to 3.9 s and ``buffer`` 2.3 to
+       3.5 s (sections Sweep proof of hc_itp_upd and Buffer proof of
+       hc_itp_upd), and ``cover`` 3 min 36 s and 4 min 14 s in two
+       earlier runs
 
 Run times are those of each job in an earlier run of ``make -j3 formal``
 on an eight-core machine with other builds running. That run took 7 min
@@ -2158,6 +2164,105 @@ and ``make formal`` fails.
    * - Aging sweep may start during the initialization sweep
      - Induction fails, and a bounded run with btormc fails at step 2
 
+Buffer proof of hc_itp_upd
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``buffer`` task was first proved by abc pdr from the ports alone. It
+was the longest single proof of ``make formal``, 9 min 6 s in
+``make -j2 formal-itp_upd``, and 10 min 13 s (441 s of CPU time) in one
+run of ``sby -f itp_upd.sby buffer`` on its own, on the machine described
+below. From the ports alone k-induction does not close even at depth 8,
+because the wait bound spans seven cycles and an arbitrary start state
+can hold packets that no enqueue in the window accounts for. The task is now
+proved by k-induction with smtbmc and bitwuzla at depth 2, with helper
+invariants on the buffer's own state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Helper invariant
+     - Unit state named
+   * - The buffer holds at most four packets, and the tail pointer is the
+       head pointer plus the count
+     - ``u_wbuf.count_q``, ``u_wbuf.head_ptr``, ``u_wbuf.tail_ptr``
+   * - A slot has pending writes exactly when it holds a packet
+     - ``u_wbuf.pending``
+   * - While the initialization sweep runs, the buffer is empty and no
+       packet is in t4
+     - ``u_wbuf.count_q``, ``pkt_write_t4``
+   * - The count lies between the harness's lower and upper bounds, and
+       the upper bound is at most four
+     - ``u_wbuf.count_q``
+   * - After a cycle in which the oldest packet was held back, the buffer
+       holds a packet and none of the head's pending tables has its
+       priority bit set
+     - ``u_wbuf.pending``, ``u_wbuf.sweep_priority``
+   * - The packet ``p`` places behind the head was enqueued within the
+       last ``7 - 2p`` cycles, or ``6 - 2p`` while one of the head's
+       pending tables has its priority bit set
+     - ``u_wbuf.count_q``, ``u_wbuf.pending``, ``u_wbuf.sweep_priority``
+
+The last one carries the wait bound. If no pending table of the head
+has its priority bit set, the head gets every port it asks for and
+leaves in that cycle. Otherwise it loses those tables once, their bits flip, and it
+leaves in the next cycle. Every packet behind it then needs at most two
+cycles as the head. For example, with three packets held and a head
+free of the sweep's priority, the head must have been enqueued within
+the last seven cycles, the next within five and the youngest within
+three.
+
+As with the sweep helpers, these are assertions, so the proof rests on
+no more than before, and they were written with the unit's RTL at hand.
+The same relations run in simulation in the ``g_buffer_state`` block of
+``hc_chk_itp_writes`` at its binding into hc_itp_upd. Its binding into
+hc_itp_top turns the block off (``STATE_SEEN``).
+
+Each of these runs was one ``sby -f itp_upd.sby buffer`` on six cores of
+an eight-core machine that was running a layout and other builds. The
+yices, boolector and PDR runs with the helpers used copies of
+``itp_upd.sby`` with only the engine changed, and the PDR run without
+them used the harness as it was before. CPU time is user and system
+time of sby and every process it started.
+
+=========================  ====  ==============  ==============
+Engine                     Runs  Wall time       CPU time
+=========================  ====  ==============  ==============
+smtbmc bitwuzla            8     2.3 to 3.5 s    2.5 to 3.6 s
+smtbmc yices               3     2.5 to 3.3 s    2.5 to 3.0 s
+smtbmc boolector           3     3.1 to 3.3 s    3.0 to 3.4 s
+abc pdr                    3     12.5 to 19.1 s  11.6 to 18.2 s
+abc pdr, without helpers   1     10 min 13 s     441.5 s
+=========================  ====  ==============  ==============
+
+To see that the task can still fail, we ran it on copies of the RTL with
+one fault each that breaks the wait bound. None passed. Each ended
+UNKNOWN because the induction failed, which fails ``make formal``. For
+the first fault a bounded run with btormc of the harness as it was
+before, with no trainings during the initialization sweep, also found a
+counterexample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Result
+   * - A priority bit is set by a meeting and never cleared, so the sweep
+       wins every later meeting of its table
+     - Induction fails (place in the enqueue history). The bounded run
+       fails the lose-once assertion at step 517
+   * - The oldest packet leaves only while no aging row is pending
+     - Induction fails (drop only when full, slot pending writes, count
+       within the bounds)
+   * - The sweep wins every meeting while the buffer is full
+     - Induction fails (place in the enqueue history)
+
+We also ran the hc_itp_upd unit testbench with ``hc_chk_itp_writes``
+bound into the unit, which its own build does not do. The eight directed
+tests and eight random seeds passed on the RTL. On each faulty copy, run
+with a raised error limit, the ``arbitration`` or ``full`` test fired the
+lose-once and wait-bound assertions and at least one of the
+``g_buffer_state`` assertions.
+
 What the harnesses leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2203,14 +2308,20 @@ record is invalid after reset. The aging sweep's bound of 1,024 cycles
 is not asserted there on its own. It follows from the proved rules,
 because a pending table writes a row at least every second cycle and the
 sweep is busy only while a row is pending, and ``hc_chk_itp_writes``
-checks it directly in simulation. The ``buffer`` task sees the packets
-only through the write ports, like the checker, so its rules are exact
-only while no aging write happens. The cover task also assumes that
+checks it directly in simulation. The rules of the ``buffer`` task are
+stated on bounds taken from the write ports, like the checker's, so they
+are exact only while no aging write happens. Its helper invariants name
+the buffer's count, pointers and pending writes, but no row or entry of
+a packet. The cover task also assumes that
 nothing trains during the initialization sweep, since the BPU retires
-nothing then and the search is far faster without. It uses btormc,
-which reached its depth of 540 in under four minutes. On the same task
-smtbmc with yices was at step 90 after 80 seconds and slowing down with
-every step.
+nothing then and the search is far faster without. It uses btormc. In
+one run of ``sby -f itp_upd.sby cover`` it reached the three cover
+points at steps 516, 517 and 521 and then stopped, after 4 min 14 s
+(252 s of CPU time). The search ends at the last point reached, so a
+depth of 522 would reach every point but save nothing in a passing run.
+We keep 540, which leaves some margin if a change moves a point later.
+On the same task smtbmc with yices was at step 90 after 80 seconds and
+slowing down with every step.
 
 The ``ftq`` harness proves the unit at eight entries only and takes the
 arbiter's credit rule as given. Its RAMs drop writes and read zero

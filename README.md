@@ -228,6 +228,6 @@ review or probe found, with its reason.
 25. The hc_itp_upd unit testbench and its reference were written by the designer of the unit, so they are not independent of it, unlike the model and the top-level testbench (verification plan, section Indirect-target predictor).
 26. The predictor's write-buffer checker follows only bounds on the packets held, because the packets are not observable, so during an aging sweep its buffer rules are weaker than the specification (verification plan, section Bound checkers).
 27. Mutants M055 and M056 (record valid bits) pass every top-level test, because the BPU never retires a handle twice or before allocating it, so only the record proof kills them (Mutant campaign).
-28. The predictor's sweep proof (task `sweeps` of `itp_upd`) closes by k-induction only with helper invariants that name the unit's row pointers and priority bits, so that part of its harness was written with the RTL at hand, unlike the rest of the predictor's harnesses. The task took 2.5 to 3.9 s in five runs on its own and 8 s beside the other two tasks of `make -j2 formal-itp_upd` (verification plan, section Sweep proof of hc_itp_upd).
+28. The predictor's sweep and buffer proofs (tasks `sweeps` and `buffer` of `itp_upd`) close by k-induction only with helper invariants that name the unit's row pointers, priority bits and write-buffer count, pointers and pending writes, so those parts of its harness were written with the RTL at hand, unlike the rest of the predictor's harnesses. On their own, `sweeps` took 2.5 to 3.9 s in five runs and `buffer` 2.3 to 3.5 s in eight, and `make -j2 formal-itp_upd` took 3 min 34 s and 4 min 20 s in two runs, nearly all of it the cover task (verification plan, sections Sweep proof of hc_itp_upd and Buffer proof of hc_itp_upd).
 29. No whole `.ci/run` has finished on this tree, and its two-core time with the predictor was not measured, because the eight-core run on a machine shared with a layout and test builds had not reached the end of its mutants when the tree was written (Hogchoker-BPU sign-off, section Continuous integration).
 30. `make coverage` has not been run since hc_itp_hash and hc_itp_pred joined its toggle gate, so their figures come from a partial run of the 41 `itp_` tests, in which hc_itp_pred misses high target bits that `high_address_far` reaches (verification plan, section Coverage).
