@@ -913,15 +913,48 @@ Indirect-target predictor
 
 ``syn/pnr.sh`` with ``HC_UNITS=hc_itp_top`` lays out the predictor whole,
 with its 20 table macros and 5 record macros in three rows of nine on a
-152 by 202 um die (``syn/pnr.mk``), and four threads. The one attempt on
-this tree did not finish. Global routing gave +104.7 ps of setup slack at
-the slow corner with no negative slack (total negative slack 0, clock
-period at least 2,895 ps). Detailed routing then reached 30% of its first
-pass after 21 minutes at 15.9 GB, with 10,074 violations left, and was
-stopped so that the CI run had the memory and cores of the machine. A
-second attempt should run alone on the machine, and if it outgrows the
-memory, lay out hc_itp_pred with its 20 table macros and the rest of the
-block apart.
+152 by 202 um die (``syn/pnr.mk``). The second attempt on this tree ran
+with 5 threads on six cores that it shared with test builds and, for
+48 minutes, with the hc_tage attempt above, and passed in 3 h 19 min:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 10 7 6 13 7 6 7 6 4 14 11
+
+   * - Unit
+     - Size
+     - Cells
+     - Macros
+     - Area: cells, macros, core
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Run time
+     - Result
+   * - hc_itp_top
+     - full
+     - 41,642
+     - 25
+     - 5,676, 6,788, 29,962
+     - +118.2
+     - +34.1
+     - +515.7
+     - +26.9
+     - 0
+     - 3 h 19 min, 5 threads
+     - pass, second attempt
+
+Every one of its 46,019 signal nets is routed. Detailed routing took
+2 h 17 min of that time and peaked at 17.7 GB, with 10,785 violations
+left after its first pass, 275 in its fourth, and none at the end. The
+worst setup path at the slow corner runs from the input ``itp_al_valid``,
+after its port budget, into bit 46 of the ``USED`` counter, the path that
+was also the tightest in synthesis. The first attempt had
+given +104.7 ps of setup slack at global routing and was stopped in the
+first pass of the detailed router, at 15.9 GB, to free the machine for a
+CI run.
 
 Continuous integration
 ----------------------

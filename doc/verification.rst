@@ -1821,31 +1821,24 @@ the gate are reported too and were not analysed. The lowest are
 hc_itp_upd at 61.2%, hc_itp_regs at 62.7% and hc_regs at 64.2%.
 hc_itp_hash, not yet gated then, had 94.4%.
 
-The two predictor modules joined the gate after that run, and
-``make coverage`` has not been run with them in it. Their figures come
-from a partial run of the 41 top-level tests whose names start with
-``itp_`` on a coverage build (``COVERAGE=1 JOBS=2 dv/run_tests.sh
-'itp_'``), in which 40 passed and ``itp_mpki_fnptr`` failed as listed.
-``python3 scripts/coverage.py --report-only`` merged their data, and its
-report ends in FAIL, as it must, because the run does not cover the whole
-test list. In that run:
+The two predictor modules joined the gate after that run. The
+``make coverage`` of the two-core ``.ci/run`` on this tree (section
+Continuous integration of the sign-off document) then gave every module
+the figures above again, and these for the predictor's two:
 
 ================  ==========  ======  ========
 Module            Toggles     Share   Excluded
 ================  ==========  ======  ========
 hc_itp_hash       238/238     100%    14
-hc_itp_pred       5574/5768   96.6%   2
+hc_itp_pred       5768/5768   100%    2
 ================  ==========  ======  ========
 
-Without the exclusions the two modules had 94.4% and 96.6%. The unhit
-points of hc_itp_pred are bits 46:23, 21, 19:16 and 14:12 of
-``provider_target_i2``, ``alternate_target_i2`` and ``predict_target_i2``,
-and bit 36 of T2's ``write_data``. No ``itp_`` test hits on a target
-with those bits set. ``high_address_far`` does, because it runs
-``vdispatch`` at ``0x7ffffffe0000`` and ``farcall`` moved high. We ran it
-once on the same build and merged its data with that of the partial run
-by hand (no make target repeats this), and then every point of
-hc_itp_pred was hit (5,768 of 5,768).
+Without the exclusions the two modules have 94.4% and 99.97%. Before that
+run, a partial run of the 41 ``itp_`` tests alone had left bits 46:23,
+21, 19:16 and 14:12 of ``provider_target_i2``, ``alternate_target_i2`` and
+``predict_target_i2`` unhit (96.6%), because no ``itp_`` test hits on a
+target with those bits set. ``high_address_far`` does, since it runs
+``vdispatch`` at ``0x7ffffffe0000`` and ``farcall`` moved high.
 
 The top-level test ``window_loop`` reaches neither exclusion of the BTB
 window-loop rule, because its program holds only conditional branches.

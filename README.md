@@ -121,7 +121,11 @@ retires.
 | Target mispredictions with the predictor against without it, history traces | fewer on all eight (threaded 468 against 7,135) | fewer (predictor target 3) | `make test`, `itp_off_<trace>` |
 | Largest four-thread indirect MPKI increase, judged threads | 17.9% (interp) | at most 20% (predictor target 4) | `make test`, `itp_mpki_four_a` to `_c` |
 | Worst setup slack at 3.0 ns, slow corner, no wires | +506.6 ps, total negative slack 0 | no negative slack | `make synth` (hc_itp_top) |
-| Layout, whole block | not finished: +104.7 ps of setup slack at global routing, detailed routing stopped in its first pass (Known issue 20) | no DRC, no negative slack | `syn/pnr.sh` (hc_itp_top) |
+| Netlist from unknown state in Icarus, unknown idle inputs | pass in 974 cycles, every control output known in every cycle | | `make gates` |
+| Netlist beside the RTL, `itp_four_a` and `itp_reset_traffic` | every output equal in every cycle, with the BPU's RTL and with its netlist | | `make gates-top` |
+| Line, branch and toggle coverage of the predictor's units | every line and branch, hash and compare-select toggles 100% | 90% | `make coverage` |
+| Proofs: a record trains at most once and only after its allocation, write-buffer wait bound with the sweeps, a hit always has its thread | all passed, unbounded | | `make formal` (`itp_rec`, `itp_upd`, `itp_pred`) |
+| Layout, whole block, both corners | pass, 41,642 cells and 25 macros, every net routed, no DRC, worst setup +118.2 ps and hold +26.9 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` (hc_itp_top) |
 
 The per-trace table and the method are in the verification plan, section
 Indirect-target predictor, and the predictor's specification and interface
@@ -164,27 +168,27 @@ QEMU user mode (`qemu-riscv64`), because Spike is not served here
 | Longest wait of a tagged write of the oldest packet, and of an aging sweep row, while sweeps run | 11 and 11 cycles | the specification's bound, 12 | `make test`, `sweep_wait` |
 | Longest aging sweep, 19 sweeps back to back | 1,041 cycles | the specification's bound, 12,288 | `make test`, `sweep_wait` |
 | Training packets dropped, four threads at full rate | 0 | | `make test`, `throughput` |
-| Top-level tests, bit-exact against the model, predictor attached | 159 passed, 3 known failures (Known issues 1 and 21) | | `make test` (`dv/run_tests.sh`), in `.ci/run` on this tree |
+| Top-level tests, bit-exact against the model, predictor attached | 159 passed, 3 known failures (Known issues 1 and 20) | | `make test` (`dv/run_tests.sh`), in `.ci/run` on this tree |
 | Unit tests (hc_ghr, hc_ftq, hc_upd, hc_upd_tage, hc_itp_upd) and model self-test | 10, 15, 23, 17, 16 and 50 passed | | `make test`, in `.ci/run` on this tree |
 | RTL line and branch coverage over the top-level tests | 839 of 839 lines, 437 of 438 branches on release 1.0, and 1,134 of 1,134 lines, 571 of 572 branches with the predictor on this tree, every cover point hit | 90% | `make coverage` |
 | Toggle coverage of the eight BPU modules that are mostly continuous logic | 95.2% (hc_upd_tage) to 100% | 90% | `make coverage` |
-| Toggle coverage of the predictor's hash (hc_itp_hash) and compare and select (hc_itp_pred), over the 41 `itp_` tests only | 100% and 96.6% (Known issue 30) | 90% | `COVERAGE=1 dv/run_tests.sh 'itp_'`, then `scripts/coverage.py --report-only` |
-| Formal proofs (arbiter, write buffer and wait bound, history and folds at a 32-bit buffer, return stacks, FTQ at eight entries) | unbounded, k-induction, all passed | | `make formal` |
+| Toggle coverage of the predictor's hash (hc_itp_hash) and compare and select (hc_itp_pred) | 100% and 100% | 90% | `make coverage`, in `.ci/run` on this tree |
+| Formal proofs (arbiter, write buffer and wait bound, history and folds at a 32-bit buffer, return stacks, FTQ at eight entries; predictor records, hit thread, write-buffer wait bound and sweeps) | unbounded (k-induction or PDR), all passed, and the cover traces reached | | `make formal` |
 | Mutants (48 one-line faults of release 1.0, and 30 rows M049 to M078 for the predictor and the changed BPU lines) | 36 killed, 10 proved equivalent, 2 waived on release 1.0. Of the new rows, 24 killed, 2 proved equivalent and 2 killed by the record proof in runs before the last CI, and M074, M075 and M078 not yet judged | at most 2 waived | `make mutants` |
 | Worst setup slack of the full-size BPU at 3.0 ns, slow corner, no wires | +964.3 ps on release 1.0, +510.9 ps on this tree, total negative slack 0 | no negative slack | `make synth` |
 | BPU netlist from unknown state, unknown idle inputs | pass in 2,597 cycles on release 1.0 and on this tree | | `make gates` |
 | Predictor netlist from unknown state, unknown idle inputs | pass in 974 cycles on this tree | | `make gates` |
 | BPU netlist beside the RTL, `four_thread_c` and `reset_traffic` | every output equal in every cycle on release 1.0 and on this tree | | `make gates-top` |
 | Predictor netlist beside the RTL, `itp_four_a` and `itp_reset_traffic` | every output equal in every cycle on this tree, with the BPU's RTL and with its netlist | | `make gates-top` |
-| Layout of hc_arb, full size, release 1.0 | pass, worst setup +458.2 ps and hold +35.8 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
+| Layout of hc_arb, full size, release 1.0 and this tree | pass, worst setup +458.2 ps and hold +35.8 ps on both | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
 | Layout of hc_regs, full size | pass, worst setup +843.5 ps and hold +39.3 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
 | Layout of hc_btb, 256 sets | pass, worst setup +866.5 ps and hold +23.2 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
-| Layout of hc_tage, quarter rows, release 1.0 | pass, worst setup +1,366.8 ps and hold +18.3 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
+| Layout of hc_tage, quarter rows, release 1.0 | pass, worst setup +1,366.8 ps and hold +18.3 ps, not repeated on this tree (Known issue 19) | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
 | Layout of hc_ghr, 128-bit history | pass, worst setup +846.6 ps and hold +24.3 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
 | Layout of hc_ras, 4 entries per thread | pass, worst setup +1,120.2 ps and hold +38.8 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
 | Layout of hc_upd, full size | pass, worst setup +249.2 ps and hold +36.7 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
 | Layout of hc_ftq, 40 entries | pass, worst setup +1,107.9 ps and hold +32.7 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
-| CI run on a clean clone, eight cores | 28 min 24 s on release 1.0, 198 passed, 0 failed, 2 known failures. On this tree `make test` gave 291 passed, 0 failed, 3 known failures in a run on a loaded machine that had not finished its mutants at the time of writing (Known issue 29) | half an hour | `.ci/run` (`make ci`) |
+| CI run on a clean clone, eight cores | 28 min 24 s on release 1.0, 198 passed, 0 failed, 2 known failures. On this tree `make test` gave 291 passed, 0 failed, 3 known failures in a run on a loaded machine that had not finished its mutants at the time of writing (Known issue 28) | half an hour | `.ci/run` (`make ci`) |
 
 ## Documents
 
@@ -219,18 +223,16 @@ review or probe found, with its reason.
 16. Toggle coverage is gated only for the modules that are mostly continuous logic, and the BTB window-loop exclusions are checked only by the hc_upd unit testbench, because the top-level `window_loop` program holds only conditional branches (verification plan, section Coverage).
 17. The mutant table departs from its rule twice, because its first run started before the table was committed and two rows changed their test after the draw (Mutant campaign, sections Survivors and Rows of the BTB and return-stack units).
 18. Yosys 0.69 with slang died once by SIGSEGV in `make elab` for a cause not found, so `make elab` reruns Yosys once after a death by signal (Hogchoker-BPU sign-off, section Continuous integration).
-19. Of the sign-off runs only `make synth`, `make gates` and `make gates-top` were repeated after the predictor port group changed hc_bpu_top, hc_tage, hc_btb_slots, hc_upd_pkt and hc_ftq, so the layouts of the changed units stand on release 1.0 (Hogchoker-BPU sign-off, sections Synthesis and Gate-level tests).
-20. The predictor's layout is not finished after one attempt, because detailed routing of the whole block (about 41,000 cells and 25 macros) reached 30% of its first pass in 21 minutes at 15.9 GB with 10,074 violations and was stopped to free the machine; global routing had given +104.7 ps of setup slack at the slow corner (Hogchoker-BPU sign-off, section Place and route).
-21. Predictor target 2 is missed on `fnptr` (ratio 1.056, known failure `itp_mpki_fnptr`) after two attempts, because 113 of the 188 extra mispredictions are an indirect call that loses its BTB slot in a window of three branches and gets it back only at retire, so the predictor is not consulted, and no rule change of the predictor moved the seed-free ratio of 1.043 (verification plan, section Target 2 on fnptr).
-22. Most predictor target 2 and 4 ratios are not judged, because the indirect traces give fewer reference mispredictions than the BPU's judging limits, which were reused without being measured again for indirect branches. Unjudged, vdispatch (1.105) and callbacks (1.130) would miss target 2, and threaded (1.63) and indhist285 (1.61) target 4 (verification plan, section Indirect-target predictor).
-23. Returns into far code are missed although the return stack holds their address, because a return gets a BTB slot only while its target is in reach (1,038 of 3,099 returns of `farcall` mispredicted by design and reference alike) (verification plan, section Indirect-target predictor).
-24. Dispatch-heavy code with little conditional history is poorly separated, because the predictor's index takes only nine path bits and its tag none (the reference run mispredicts 62% of the indirect branches of `interp`), and two indirect branches in one 32-byte window share a tag, because the tag takes `pc[28:5]` and no path bits (indirect-target predictor specification, section Lookup).
-25. The hc_itp_upd unit testbench and its reference were written by the designer of the unit, so they are not independent of it, unlike the model and the top-level testbench (verification plan, section Indirect-target predictor).
-26. The predictor's write-buffer checker follows only bounds on the packets held, because the packets are not observable, so during an aging sweep its buffer rules are weaker than the specification (verification plan, section Bound checkers).
-27. Mutants M055 and M056 (record valid bits) pass every top-level test, because the BPU never retires a handle twice or before allocating it, so only the record proof kills them (Mutant campaign).
-28. The predictor's sweep and buffer proofs (tasks `sweeps` and `buffer` of `itp_upd`) close by k-induction only with helper invariants that name the unit's row pointers, priority bits and write-buffer count, pointers and pending writes, so those parts of its harness were written with the RTL at hand, unlike the rest of the predictor's harnesses. On their own, `sweeps` took 2.5 to 3.9 s in five runs and `buffer` 2.3 to 3.5 s in eight, and `make -j2 formal-itp_upd` took 3 min 34 s and 4 min 20 s in two runs, nearly all of it the cover task (verification plan, sections Sweep proof of hc_itp_upd and Buffer proof of hc_itp_upd).
-29. No whole `.ci/run` has finished on this tree, and its two-core time with the predictor was not measured, because the eight-core run on a machine shared with a layout and test builds had not reached the end of its mutants when the tree was written (Hogchoker-BPU sign-off, section Continuous integration).
-30. `make coverage` has not been run since hc_itp_hash and hc_itp_pred joined its toggle gate, so their figures come from a partial run of the 41 `itp_` tests, in which hc_itp_pred misses high target bits that `high_address_far` reaches (verification plan, section Coverage).
-31. The judging limit of target 2 (2,000 reference mispredictions) does not keep the seed spread of `fnptr` inside the 5% margin, because ten testbench seeds give ratios from 1.034 to 1.057 on that trace, so its verdict depends on the seed (verification plan, section Target 2 on fnptr).
-32. The BPU and the predictor each synchronize `rst_n` with a two-flop synchronizer of their own, so when `rst_n` rises close to a clock edge their internal resets, and `bpu_ready` and `itp_ready`, can end a cycle apart, which simulation never shows and the testbench's check of equal ready signals cannot catch. Nothing crosses the blocks until the BPU's sweep ends, so no request is lost (indirect-target predictor specification, section Reset).
-33. A lookup that reads a row in the cycle the aging sweep writes it misses in that table, because the bypass hands i2 an all-zero entry rather than the entry with its useful bit cleared, so during a sweep some lookups lose their provider and may allocate over a live entry (indirect-target predictor interface, section Where requests meet).
+19. Of the sign-off runs only `make synth`, `make gates` and `make gates-top`, the layout of hc_arb and the new layout of the predictor were run after the predictor port group changed hc_bpu_top, hc_tage, hc_btb_slots, hc_upd_pkt and hc_ftq, so the layouts of hc_tage, hc_btb, hc_upd and hc_ftq stand on release 1.0. The one attempt at hc_tage on this tree was stopped in detailed routing when the machine ran short of memory beside the predictor's layout (Hogchoker-BPU sign-off, sections Gate-level tests and Place and route).
+20. Predictor target 2 is missed on `fnptr` (ratio 1.056, known failure `itp_mpki_fnptr`) after two attempts, because 113 of the 188 extra mispredictions are an indirect call that loses its BTB slot in a window of three branches and gets it back only at retire, so the predictor is not consulted, and no rule change of the predictor moved the seed-free ratio of 1.043 (verification plan, section Target 2 on fnptr).
+21. Most predictor target 2 and 4 ratios are not judged, because the indirect traces give fewer reference mispredictions than the BPU's judging limits, which were reused without being measured again for indirect branches. Unjudged, vdispatch (1.105) and callbacks (1.130) would miss target 2, and threaded (1.63) and indhist285 (1.61) target 4 (verification plan, section Indirect-target predictor).
+22. Returns into far code are missed although the return stack holds their address, because a return gets a BTB slot only while its target is in reach (1,038 of 3,099 returns of `farcall` mispredicted by design and reference alike) (verification plan, section Indirect-target predictor).
+23. Dispatch-heavy code with little conditional history is poorly separated, because the predictor's index takes only nine path bits and its tag none (the reference run mispredicts 62% of the indirect branches of `interp`), and two indirect branches in one 32-byte window share a tag, because the tag takes `pc[28:5]` and no path bits (indirect-target predictor specification, section Lookup).
+24. The hc_itp_upd unit testbench and its reference were written by the designer of the unit, so they are not independent of it, unlike the model and the top-level testbench (verification plan, section Indirect-target predictor).
+25. The predictor's write-buffer checker follows only bounds on the packets held, because the packets are not observable, so during an aging sweep its buffer rules are weaker than the specification (verification plan, section Bound checkers).
+26. Mutants M055 and M056 (record valid bits) pass every top-level test, because the BPU never retires a handle twice or before allocating it, so only the record proof kills them (Mutant campaign).
+27. The predictor's sweep and buffer proofs (tasks `sweeps` and `buffer` of `itp_upd`) close by k-induction only with helper invariants that name the unit's row pointers, priority bits and write-buffer count, pointers and pending writes, so those parts of its harness were written with the RTL at hand, unlike the rest of the predictor's harnesses. On their own, `sweeps` took 2.5 to 3.9 s in five runs and `buffer` 2.3 to 3.5 s in eight, and `make -j2 formal-itp_upd` took 3 min 34 s and 4 min 20 s in two runs, nearly all of it the cover task (verification plan, sections Sweep proof of hc_itp_upd and Buffer proof of hc_itp_upd).
+28. No whole `.ci/run` has finished on this tree, and its two-core time with the predictor was not measured, because the eight-core run on a machine shared with a layout and test builds had not reached the end of its mutants when the tree was written (Hogchoker-BPU sign-off, section Continuous integration).
+29. The judging limit of target 2 (2,000 reference mispredictions) does not keep the seed spread of `fnptr` inside the 5% margin, because ten testbench seeds give ratios from 1.034 to 1.057 on that trace, so its verdict depends on the seed (verification plan, section Target 2 on fnptr).
+30. The BPU and the predictor each synchronize `rst_n` with a two-flop synchronizer of their own, so when `rst_n` rises close to a clock edge their internal resets, and `bpu_ready` and `itp_ready`, can end a cycle apart, which simulation never shows and the testbench's check of equal ready signals cannot catch. Nothing crosses the blocks until the BPU's sweep ends, so no request is lost (indirect-target predictor specification, section Reset).
+31. A lookup that reads a row in the cycle the aging sweep writes it misses in that table, because the bypass hands i2 an all-zero entry rather than the entry with its useful bit cleared, so during a sweep some lookups lose their provider and may allocate over a live entry (indirect-target predictor interface, section Where requests meet).
