@@ -373,49 +373,50 @@ reset to 1. M055 and M056 survived every top-level test, because they
 change the record valid bits only for a retire of a handle that was never
 allocated or was already trained, which the BPU never presents. They are
 killed by the record proof ``formal/itp_rec.sby``, which now stands in
-their test column in place of the top-level tests drawn with them. M074,
-M075 and M078 had not run when these rows were written.
+their test column in place of the top-level tests drawn with them.
+
+M074 makes the u3 outcome flag ``oc_ind_u3`` of hc_bpu_top reset to 1. It
+survived its tests in the first CI run that judged it, because the
+predictor reads the flag only under ``itp_oc_valid``, and nothing had
+checked the outcome fields while their valid is low. The BPU
+specification (section Indirect-target predictor port) now says that
+they are zero then, in reset too, and the testbench checks it in every
+cycle from the first reset on, which kills M074. M075 and M078 are killed
+by their tests.
 
 Results
 -------
 
-The verdicts below come from the last two runs of the whole table
-(``make mutants`` inside ``.ci/run``) on clean clones, both from an empty
-ccache. On two cores (``taskset -c 0,1``) it took 36 min (2,151 s) with two
-jobs, while the other six cores of the machine ran a synthesis and two
-layouts, and on all eight cores it took 7 min 27 s (447 s). Both gave the
-verdicts below, and so did two later runs on the tree with the current
-test scripts: 919 s with five jobs (``taskset -c 0-4``) and 979 s on all
-eight cores of an otherwise idle machine, where every row took about
-twice its time of the 447 s run for a reason we did not find.
-
-Each mutant copy is built with its Verilated code split into small files
-(``--output-split``, ``--output-split-cfuncs``), so ccache recompiles only
-what the fault changed, and a row builds its testbench once for all its
-tests. Before that, on two cores, ``make mutants`` took 78 min (4,660 s),
-and a row whose test is a top-level command took 110 to 360 s, most of
-it the rebuild of the testbench. In a run of ``make mutants`` alone with
-the split files (42 min on two cores of a loaded machine), ccache served
-2,285 of 3,029 compiles. A top-level row then took 35 to 77 s, except for
-four rows of 280 to 322 s (M029, M031, M041 and M045). M029 changes the
-model's class header, so every file is compiled again, and the other three
-have not been looked into. Rebuilding the testbench for M044 alone took
-39 s instead of 242 s, and 101 of its 103 compiles came from the cache.
-These runs were made on earlier trees, and their logs are not kept. A
-proof with its refuting run takes a few seconds to two minutes on top of
-the row's test.
+The verdicts below come from ``make mutants`` inside the two-core run of
+``.ci/run`` on a clean clone of this tree (``taskset -c 0,1``, empty
+ccache), which took 3,400 s with two jobs. A top-level copy is built
+without module inlining and without the DFG optimizer, besides the split
+files (Hogchoker-BPU sign-off, section Continuous integration), so ccache
+serves every module that the fault left alone. Most top-level rows then
+took 30 to 60 s. M029, M041 and M052 took 500 to 600 s. We did not look
+into them one by one. The likely cause is that their faults make signals
+constant, so Verilator drops them from the module's class and every file
+that includes the class header is compiled again.
+The top-level baseline, which builds the unfaulted copy and runs the 28
+top-level tests that the rows name, took 805 s, and each proof of an
+equivalent row with its refuting run 2 to 150 s.
 
 =============  =====
 Verdict        Rows
 =============  =====
-killed         36
-equivalent     10
+killed         64
+equivalent     12
 waived         2
 =============  =====
 
-The proved rows are M001, M002, M005, M006, M008, M027, M035, M037, M040
-and M042, and the waived rows are M009 and M010. Every row of the BTB and
-return-stack units other than M040 and M042 is killed by its test.
+The proved rows are M001, M002, M005, M006, M008, M027, M035, M037, M040,
+M042, M051 and M053, and the waived rows are M009 and M010. Every row of
+the BTB and return-stack units other than M040 and M042 is killed by its
+test, and so is every predictor row other than M051 and M053.
+
+Earlier runs of the release 1.0 rows, before the copies were built
+without inlining, took 36 min on two cores and 7 min 27 s to 16 min 19 s
+on eight, and a top-level row took 110 to 360 s before the split files.
 
 Mutants
 -------
@@ -825,7 +826,7 @@ Mutants
      - ``lookup_valid_i3 <= 1'b1;``
      - control
      - ``dv/run_tests.sh 'itp_call_ras|itp_hot_loop|itp_apb|itp_reset_traffic|itp_age_meet|itp_four_a'``
-     - not run
+     - killed
    * - M050
      - rtl/core/hc_itp_pred.v
      - 199
@@ -833,7 +834,7 @@ Mutants
      - ``provider_select_i2    = {TABLES{1'b1}};``
      - control
      - ``dv/run_tests.sh 'itp_call_ras|itp_hot_loop|itp_apb|itp_reset_traffic|itp_age_meet|itp_four_a'``
-     - not run
+     - killed
    * - M051
      - rtl/core/hc_itp_pred.v
      - 173
@@ -841,7 +842,7 @@ Mutants
      - ``tid_i2    <= {HC_TID_W{1'b1}};``
      - data
      - ``dv/run_tests.sh 'itp_call_ras|itp_hot_loop|itp_apb|itp_reset_traffic|itp_age_meet|itp_four_a'``
-     - not run
+     - equivalent
    * - M052
      - rtl/core/hc_itp_pred.v
      - 209
@@ -849,7 +850,7 @@ Mutants
      - ``alternate_target_i2 = {TGT_W{1'b1}};``
      - data
      - ``dv/run_tests.sh 'itp_call_ras|itp_hot_loop|itp_apb|itp_reset_traffic|itp_age_meet|itp_four_a'``
-     - not run
+     - killed
    * - M053
      - rtl/core/hc_itp_pred.v
      - 176
@@ -857,7 +858,7 @@ Mutants
      - ``bypass_i2 <= {TABLES{1'b1}};``
      - data
      - ``dv/run_tests.sh 'itp_call_ras|itp_hot_loop|itp_apb|itp_reset_traffic|itp_age_meet|itp_four_a'``
-     - not run
+     - equivalent
    * - M054
      - rtl/core/hc_itp_hash.v
      - 31
@@ -865,23 +866,23 @@ Mutants
      - ``assign fold_reduced = fold_index[IDX_W-1:0] ^ {{(IDX_W - FOLD_HIGH_W) {1'b1}}, fold_index[HC_FOLD_IDX_W-1:IDX_W]};``
      - data
      - ``dv/run_tests.sh 'itp_call_ras|itp_hot_loop|itp_apb|itp_reset_traffic|itp_age_meet|itp_four_a'``
-     - not run
+     - killed
    * - M055
      - rtl/core/hc_itp_rec.v
      - 98
      - ``record_valid <= {HANDLES{1'b0}};``
      - ``record_valid <= {HANDLES{1'b1}};``
      - control
-     - ``dv/run_tests.sh 'itp_call_ras|itp_hot_loop|itp_apb|itp_reset_traffic|itp_age_meet|itp_four_a'``
-     - not run
+     - ``make formal-itp_rec``
+     - killed
    * - M056
      - rtl/core/hc_itp_rec.v
      - 101
      - ``| (alloc_select & {HANDLES{lookup_valid_i3}});``
      - ``| (alloc_select | {HANDLES{lookup_valid_i3}});``
      - data
-     - ``dv/run_tests.sh 'itp_call_ras|itp_hot_loop|itp_apb|itp_reset_traffic|itp_age_meet|itp_four_a'``
-     - not run
+     - ``make formal-itp_rec``
+     - killed
    * - M057
      - rtl/core/hc_itp_regs.v
      - 183
@@ -889,7 +890,7 @@ Mutants
      - ``if (!(!rst_n)) begin``
      - control
      - ``dv/run_tests.sh 'itp_call_ras|itp_hot_loop|itp_apb|itp_reset_traffic|itp_age_meet|itp_four_a'``
-     - not run
+     - killed
    * - M058
      - rtl/core/hc_itp_regs.v
      - 84
@@ -897,7 +898,7 @@ Mutants
      - ``0:       counter_offset = thread_base + HC_ITP_REG_MISP;``
      - data
      - ``dv/run_tests.sh 'itp_call_ras|itp_hot_loop|itp_apb|itp_reset_traffic|itp_age_meet|itp_four_a'``
-     - not run
+     - killed
    * - M059
      - rtl/core/hc_itp_top.v
      - 148
@@ -905,7 +906,7 @@ Mutants
      - ``if (!(!rst_sync_n)) begin``
      - control
      - ``dv/run_tests.sh 'itp_call_ras|itp_hot_loop|itp_apb|itp_reset_traffic|itp_age_meet|itp_four_a'``
-     - not run
+     - killed
    * - M060
      - rtl/core/hc_itp_upd.v
      - 113
@@ -913,7 +914,7 @@ Mutants
      - ``end else if (!(alloc_attempt_t3)) begin``
      - control
      - ``dv/unit/itpupd/run.sh``
-     - not run
+     - killed
    * - M061
      - rtl/core/hc_itp_upd.v
      - 111
@@ -921,7 +922,7 @@ Mutants
      - ``if (!(!rst_n)) begin``
      - control
      - ``dv/unit/itpupd/run.sh``
-     - not run
+     - killed
    * - M062
      - rtl/core/hc_itp_upd.v
      - 100
@@ -929,7 +930,7 @@ Mutants
      - ``assign stat_ind_t3        = train_t3 | oc_ind;``
      - data
      - ``dv/unit/itpupd/run.sh``
-     - not run
+     - killed
    * - M063
      - rtl/core/hc_itp_upd_train.v
      - 129
@@ -937,7 +938,7 @@ Mutants
      - ``if (base_conf != CONF_MAX) conf_next = base_conf - 1'b1;``
      - control
      - ``dv/unit/itpupd/run.sh``
-     - not run
+     - killed
    * - M064
      - rtl/core/hc_itp_upd_train.v
      - 137
@@ -945,7 +946,7 @@ Mutants
      - ``if (provider_right | ~alternate_right) useful_next = 1'b1;``
      - control
      - ``dv/unit/itpupd/run.sh``
-     - not run
+     - killed
    * - M065
      - rtl/core/hc_itp_upd_train.v
      - 99
@@ -953,7 +954,7 @@ Mutants
      - ``provider_tag  = {TAG_W{1'b1}};``
      - data
      - ``dv/unit/itpupd/run.sh``
-     - not run
+     - killed
    * - M066
      - rtl/core/hc_itp_upd_train.v
      - 144
@@ -961,7 +962,7 @@ Mutants
      - ``& (~target_match | (base_conf != CONF_MAX) | (useful_next == base_useful));``
      - data
      - ``dv/unit/itpupd/run.sh``
-     - not run
+     - killed
    * - M067
      - rtl/core/hc_itp_upd_recent.v
      - 55
@@ -969,7 +970,7 @@ Mutants
      - ``end else if (!(push_valid)) begin``
      - control
      - ``dv/unit/itpupd/run.sh``
-     - not run
+     - killed
    * - M068
      - rtl/core/hc_itp_upd_recent.v
      - 75
@@ -977,7 +978,7 @@ Mutants
      - ``assign match[held] = record_valid[held] | (record_row[held*ROW_W+:ROW_W] == lookup_row);``
      - data
      - ``dv/unit/itpupd/run.sh``
-     - not run
+     - killed
    * - M069
      - rtl/core/hc_itp_upd_wbuf.v
      - 96
@@ -985,7 +986,7 @@ Mutants
      - ``head_ptr <= head_ptr - 1'b1;``
      - control
      - ``dv/unit/itpupd/run.sh``
-     - not run
+     - killed
    * - M070
      - rtl/core/hc_itp_upd_wbuf.v
      - 115
@@ -993,7 +994,7 @@ Mutants
      - ``slot_pending <= slot_pending | ~buffer_go;``
      - data
      - ``dv/unit/itpupd/run.sh``
-     - not run
+     - killed
    * - M071
      - rtl/core/hc_itp_upd_age.v
      - 47
@@ -1001,7 +1002,7 @@ Mutants
      - ``end else if (!(counting)) begin``
      - control
      - ``dv/unit/itpupd/run.sh``
-     - not run
+     - killed
    * - M072
      - rtl/core/hc_itp_upd_age.v
      - 76
@@ -1009,7 +1010,7 @@ Mutants
      - ``row_pointer[table_index*ROW_W+:ROW_W] <= pointer + 1'b0;``
      - data
      - ``dv/unit/itpupd/run.sh``
-     - not run
+     - killed
    * - M073
      - rtl/core/hc_bpu_top.v
      - 784
@@ -1017,7 +1018,7 @@ Mutants
      - ``assign mon_ind_override_valid = alloc_valid_s3 || ind_override_s3;``
      - control
      - ``dv/run_tests.sh 'itp_far|itp_call_ras|itp_end_moved|itp_flush_override|itp_four_a|four_thread_a'``
-     - not run
+     - killed
    * - M074
      - rtl/core/hc_bpu_top.v
      - 736
@@ -1025,7 +1026,7 @@ Mutants
      - ``oc_ind_u3    <= 1'b1;``
      - data
      - ``dv/run_tests.sh 'itp_far|itp_call_ras|itp_end_moved|itp_flush_override|itp_four_a|four_thread_a'``
-     - not run
+     - killed
    * - M075
      - rtl/core/hc_tage.v
      - 454
@@ -1033,7 +1034,7 @@ Mutants
      - ``assign ovr_valid_s3 = alloc_valid_s3 && (override_s3 && ind_override_s3);``
      - control
      - ``dv/run_tests.sh 'itp_far|itp_call_ras|itp_end_moved|itp_flush_override|itp_four_a|four_thread_a'``
-     - not run
+     - killed
    * - M076
      - rtl/core/hc_upd_pkt.v
      - 87
@@ -1041,7 +1042,7 @@ Mutants
      - ``| (region_diff != {{(REGION_W-1){1'b0}}, 1'b1})``
      - data
      - ``dv/unit/upd/run.sh``
-     - not run
+     - killed
    * - M077
      - rtl/core/hc_upd_pkt.v
      - 138
@@ -1049,7 +1050,7 @@ Mutants
      - ``& (found_bits[HC_SLOT_TGT_LSB+:HC_SLOT_TGT_W] != stored_bits);``
      - data
      - ``dv/unit/upd/run.sh``
-     - not run
+     - killed
    * - M078
      - rtl/core/hc_bpu_top.v
      - 734
@@ -1057,6 +1058,6 @@ Mutants
      - ``if (!(!rst_sync_n)) begin``
      - control
      - ``dv/run_tests.sh 'itp_far|itp_call_ras|itp_end_moved|itp_flush_override|itp_four_a|four_thread_a'``
-     - not run
+     - killed
 
 .. mutant table end
