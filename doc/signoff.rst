@@ -1041,11 +1041,52 @@ and we did not find why.
      - 36 min
      - an earlier tree, the other six cores running a synthesis and two
        layouts
+   * - Two cores (``taskset -c 0,1``)
+     - 115 min 0 s
+     - 3,400 s
+     - this tree with the predictor, clean clone, empty ``HOME``, the
+       other six cores running a layout and test builds
 
-Every run had the same results. The two-core tree lacked
+The runs of release 1.0 and earlier trees had the same results. The two-core tree lacked
 ``make gates-rtl`` (25 s on one core, beside ``make lint``), the lint and
 elaboration of the layout sizes (a few seconds) and the newer result
 checks, and was not measured again on two cores.
+
+On this tree, with the predictor, a clean clone with an empty ``HOME``
+passed ``.ci/run`` on two cores (``taskset -c 0,1``) in 115 min 0 s,
+while the other six cores ran the predictor's layout and test builds. It
+used 12,570 s of user and 770 s of system CPU time, so the two cores
+were busy for 97% of the run, and the largest process held 1.6 GB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Step of the two-core run
+     - Wall time, from the log
+     - Main costs
+   * - ``make lint elab gates-rtl``
+     - about 1 min
+     -
+   * - ``make test formal``
+     - about 55 min
+     - 161 top-level tests on a coverage build, the unit testbenches and
+       model self-test, 18 proof tasks (the ``itp_upd`` buffer task alone
+       took 1,001 s on PDR)
+   * - ``make coverage``
+     - about 5 min
+     - merge of the test data
+   * - ``make mutants``
+     - 3,400 s
+     - top-level baseline 805 s, 12 equivalence proofs, 3 rows that
+       rebuild their whole testbench
+
+It ended with 291 passed, 0 failed and 3 known failures, every proof
+passed, coverage met, and 64 mutants killed, 12 proved equivalent and 2
+waived. That misses the limit of 80 minutes on two cores. The
+``itp_upd`` buffer task has since become a k-induction of about 3 s,
+which saves 7 to 17 minutes of CPU time, and no two-core run has been
+made since.
 
 Yosys restart in make elab
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

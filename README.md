@@ -174,7 +174,7 @@ QEMU user mode (`qemu-riscv64`), because Spike is not served here
 | Toggle coverage of the eight BPU modules that are mostly continuous logic | 95.2% (hc_upd_tage) to 100% | 90% | `make coverage` |
 | Toggle coverage of the predictor's hash (hc_itp_hash) and compare and select (hc_itp_pred) | 100% and 100% | 90% | `make coverage`, in `.ci/run` on this tree |
 | Formal proofs (arbiter, write buffer and wait bound, history and folds at a 32-bit buffer, return stacks, FTQ at eight entries; predictor records, hit thread, write-buffer wait bound and sweeps) | unbounded (k-induction or PDR), all passed, and the cover traces reached | | `make formal` |
-| Mutants (48 one-line faults of release 1.0, and 30 rows M049 to M078 for the predictor and the changed BPU lines) | 36 killed, 10 proved equivalent, 2 waived on release 1.0. Of the new rows, 24 killed, 2 proved equivalent and 2 killed by the record proof in runs before the last CI, and M074, M075 and M078 not yet judged | at most 2 waived | `make mutants` |
+| Mutants (48 one-line faults of release 1.0, and 30 rows M049 to M078 for the predictor and the changed BPU lines) | 64 killed, 12 proved equivalent, 2 waived, none survived | at most 2 waived | `make mutants`, in the two-core `.ci/run` on this tree |
 | Worst setup slack of the full-size BPU at 3.0 ns, slow corner, no wires | +964.3 ps on release 1.0, +510.9 ps on this tree, total negative slack 0 | no negative slack | `make synth` |
 | BPU netlist from unknown state, unknown idle inputs | pass in 2,597 cycles on release 1.0 and on this tree | | `make gates` |
 | Predictor netlist from unknown state, unknown idle inputs | pass in 974 cycles on this tree | | `make gates` |
@@ -188,7 +188,7 @@ QEMU user mode (`qemu-riscv64`), because Spike is not served here
 | Layout of hc_ras, 4 entries per thread | pass, worst setup +1,120.2 ps and hold +38.8 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
 | Layout of hc_upd, full size | pass, worst setup +249.2 ps and hold +36.7 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
 | Layout of hc_ftq, 40 entries | pass, worst setup +1,107.9 ps and hold +32.7 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
-| CI run on a clean clone, eight cores | 28 min 24 s on release 1.0, 198 passed, 0 failed, 2 known failures. On this tree `make test` gave 291 passed, 0 failed, 3 known failures in a run on a loaded machine that had not finished its mutants at the time of writing (Known issue 28) | half an hour | `.ci/run` (`make ci`) |
+| CI run on a clean clone | 28 min 24 s on eight cores on release 1.0 (198 passed, 2 known failures). On this tree 115 min 0 s on two cores (`taskset -c 0,1`), 291 passed, 0 failed, 3 known failures, every proof, coverage and mutant check passed (Known issue 28) | half an hour on eight cores, below 80 min on two | `.ci/run` (`make ci`) |
 
 ## Documents
 
@@ -232,7 +232,7 @@ review or probe found, with its reason.
 25. The predictor's write-buffer checker follows only bounds on the packets held, because the packets are not observable, so during an aging sweep its buffer rules are weaker than the specification (verification plan, section Bound checkers).
 26. Mutants M055 and M056 (record valid bits) pass every top-level test, because the BPU never retires a handle twice or before allocating it, so only the record proof kills them (Mutant campaign).
 27. The predictor's sweep and buffer proofs (tasks `sweeps` and `buffer` of `itp_upd`) close by k-induction only with helper invariants that name the unit's row pointers, priority bits and write-buffer count, pointers and pending writes, so those parts of its harness were written with the RTL at hand, unlike the rest of the predictor's harnesses. On their own, `sweeps` took 2.5 to 3.9 s in five runs and `buffer` 2.3 to 3.5 s in eight, and `make -j2 formal-itp_upd` took 3 min 34 s and 4 min 20 s in two runs, nearly all of it the cover task (verification plan, sections Sweep proof of hc_itp_upd and Buffer proof of hc_itp_upd).
-28. No whole `.ci/run` has finished on this tree, and its two-core time with the predictor was not measured, because the eight-core run on a machine shared with a layout and test builds had not reached the end of its mutants when the tree was written (Hogchoker-BPU sign-off, section Continuous integration).
+28. Two-core CI takes 115 min on this tree, above its 80-minute limit, after one attempt that cut the mutant rebuilds, because its 222 CPU minutes are spread over the top-level tests on a coverage build, the proofs and 78 mutant rows, each of which builds its own testbench. The `itp_upd` buffer proof has since moved from PDR (441 to 1,001 s) to a 3-second k-induction, which this figure does not include (Hogchoker-BPU sign-off, section Continuous integration).
 29. The judging limit of target 2 (2,000 reference mispredictions) does not keep the seed spread of `fnptr` inside the 5% margin, because ten testbench seeds give ratios from 1.034 to 1.057 on that trace, so its verdict depends on the seed (verification plan, section Target 2 on fnptr).
 30. The BPU and the predictor each synchronize `rst_n` with a two-flop synchronizer of their own, so when `rst_n` rises close to a clock edge their internal resets, and `bpu_ready` and `itp_ready`, can end a cycle apart, which simulation never shows and the testbench's check of equal ready signals cannot catch. Nothing crosses the blocks until the BPU's sweep ends, so no request is lost (indirect-target predictor specification, section Reset).
 31. A lookup that reads a row in the cycle the aging sweep writes it misses in that table, because the bypass hands i2 an all-zero entry rather than the entry with its useful bit cleared, so during a sweep some lookups lose their provider and may allocate over a live entry (indirect-target predictor interface, section Where requests meet).
