@@ -117,7 +117,7 @@ retires.
 |---|---|---|---|
 | Blocks killed per indirect override, and threads granted again in the override cycle | 2.000 (587 overrides), and 587 of 587 | 2 cycles (predictor target 1) | `make test`, `itp_override_cost` |
 | Predicted blocks per cycle, four threads, predictor hitting | 1.00 | at least 0.95 (predictor target 1) | `make test`, `itp_throughput` |
-| Indirect-target MPKI against the immediate-update reference, judged traces | interp 0.953, farcall 0.999, fnptr 1.056 (missed) | at most 5% above (predictor target 2) | `make test`, `itp_mpki_<trace>` |
+| Indirect-target MPKI against the immediate-update reference, judged traces | interp 0.953, farcall 0.999, fnptr 1.056 (missed after two attempts, Known issue 20) | at most 5% above (predictor target 2) | `make test`, `itp_mpki_<trace>` |
 | Target mispredictions with the predictor against without it, history traces | fewer on all eight (threaded 468 against 7,135) | fewer (predictor target 3) | `make test`, `itp_off_<trace>` |
 | Largest four-thread indirect MPKI increase, judged threads | 17.9% (interp) | at most 20% (predictor target 4) | `make test`, `itp_mpki_four_a` to `_c` |
 | Worst setup slack at 3.0 ns, slow corner, no wires | +506.6 ps, total negative slack 0 | no negative slack | `make synth` (hc_itp_top) |
