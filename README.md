@@ -44,8 +44,9 @@ with an empty `HOME` in 28 min 24 s.
 This tree adds the indirect-target predictor (section Indirect-target
 predictor) and the BPU's port group for it. Of the sign-off runs,
 `make synth`, `make gates` and `make gates-top` were repeated on this tree,
-the last two with the predictor's netlist as well as the BPU's
-(Known issue 19).
+the last two with the predictor's netlist as well as the BPU's, and the
+predictor and hc_arb were laid out. The other units' layouts stand on
+release 1.0 (Known issue 19).
 
 ## Features
 
