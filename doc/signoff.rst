@@ -1041,6 +1041,11 @@ and we did not find why.
      - 36 min
      - an earlier tree, the other six cores running a synthesis and two
        layouts
+   * - Eight cores
+     - 32 min 24 s
+     - 965 s
+     - this tree with the predictor and the k-induction buffer proof,
+       clean clone, empty ``HOME``, machine otherwise idle
    * - Two cores (``taskset -c 0,1``)
      - 115 min 0 s
      - 3,400 s
