@@ -91,6 +91,26 @@ module tb_gates;
   wire        apb_pready;
   wire        apb_pslverr;
 
+  // Predictor port group
+  wire         itp_lk_valid;
+  wire [  1:0] itp_lk_tid;
+  wire [ 47:1] itp_lk_pc;
+  wire [237:0] itp_lk_fold;
+  wire [ 15:0] itp_lk_path;
+  wire         itp_al_valid;
+  wire [  1:0] itp_al_tid;
+  wire [  5:0] itp_al_handle;
+  wire         itp_al_ind;
+  wire         itp_al_ovr;
+  wire [ 47:1] itp_al_target;
+  wire         itp_rt_valid;
+  wire [  1:0] itp_rt_tid;
+  wire [  5:0] itp_rt_handle;
+  wire         itp_oc_valid;
+  wire         itp_oc_ind;
+  wire         itp_oc_misp;
+  wire [ 47:1] itp_oc_target;
+
   hc_bpu_top u_bpu (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -129,8 +149,26 @@ module tb_gates;
       .rt_tid        (rt_tid),
       .rt_handle     (rt_handle),
       .rt_count      (rt_count),
+      .itp_lk_valid  (itp_lk_valid),
+      .itp_lk_tid    (itp_lk_tid),
+      .itp_lk_pc     (itp_lk_pc),
+      .itp_lk_fold   (itp_lk_fold),
+      .itp_lk_path   (itp_lk_path),
       .itp_hit       (1'b0),
       .itp_target    (47'd0),
+      .itp_al_valid  (itp_al_valid),
+      .itp_al_tid    (itp_al_tid),
+      .itp_al_handle (itp_al_handle),
+      .itp_al_ind    (itp_al_ind),
+      .itp_al_ovr    (itp_al_ovr),
+      .itp_al_target (itp_al_target),
+      .itp_rt_valid  (itp_rt_valid),
+      .itp_rt_tid    (itp_rt_tid),
+      .itp_rt_handle (itp_rt_handle),
+      .itp_oc_valid  (itp_oc_valid),
+      .itp_oc_ind    (itp_oc_ind),
+      .itp_oc_misp   (itp_oc_misp),
+      .itp_oc_target (itp_oc_target),
       .apb_psel      (apb_psel),
       .apb_penable   (apb_penable),
       .apb_pwrite    (apb_pwrite),
@@ -147,8 +185,13 @@ module tb_gates;
 
   // Control outputs
   // Payload ports are checked only when a block is transferred or an APB
-  // access completes, because they are undefined otherwise.
-  wire    [3:0] control = {bpu_ready, ft_valid, apb_pready, apb_pslverr};
+  // access completes, because they are undefined otherwise. The predictor's
+  // outcome fields are the exception, because they are zero while
+  // itp_oc_valid is low.
+  wire    [7:0] control = {
+    bpu_ready, ft_valid, apb_pready, apb_pslverr, itp_lk_valid, itp_al_valid, itp_rt_valid, itp_oc_valid
+  };
+  wire   [48:0] outcome = {itp_oc_ind, itp_oc_misp, itp_oc_target};
 
   integer       errors = 0;
   integer       cycle = 0;
@@ -173,7 +216,38 @@ module tb_gates;
       if (errors <= MaxPrinted) begin
         $display("  bpu_ready %b ft_valid %b apb_pready %b apb_pslverr %b", bpu_ready, ft_valid,
                  apb_pready, apb_pslverr);
+        $display("  itp_lk_valid %b itp_al_valid %b itp_rt_valid %b itp_oc_valid %b",
+                 itp_lk_valid, itp_al_valid, itp_rt_valid, itp_oc_valid);
       end
+    end
+    if (out_of_reset && (^outcome === 1'bx)) begin
+      fail("predictor outcome fields unknown");
+      if (errors <= MaxPrinted) begin
+        $display("  itp_oc_valid %b ind %b misp %b target %h", itp_oc_valid, itp_oc_ind,
+                 itp_oc_misp, itp_oc_target);
+      end
+    end else if (out_of_reset && itp_oc_valid === 1'b0 && outcome !== 49'd0) begin
+      fail("predictor outcome fields not zero while itp_oc_valid is low");
+    end
+    if (out_of_reset && itp_al_valid === 1'b1 && (^{itp_al_ind, itp_al_ovr} === 1'bx)) begin
+      fail("predictor allocation flags unknown");
+      if (errors <= MaxPrinted) $display("  itp_al_ind %b itp_al_ovr %b", itp_al_ind, itp_al_ovr);
+    end
+  end
+
+  // Predictor port transfers
+  // Each must happen, or the checks above would pass on a port that never moved.
+  integer itp_lookups = 0;
+  integer itp_allocations = 0;
+  integer itp_retires = 0;
+  integer itp_outcomes = 0;
+
+  always @(posedge clk) begin
+    if (traffic) begin
+      if (itp_lk_valid === 1'b1) itp_lookups = itp_lookups + 1;
+      if (itp_al_valid === 1'b1) itp_allocations = itp_allocations + 1;
+      if (itp_rt_valid === 1'b1) itp_retires = itp_retires + 1;
+      if (itp_oc_valid === 1'b1) itp_outcomes = itp_outcomes + 1;
     end
   end
 
@@ -774,6 +848,11 @@ module tb_gates;
       if (mispredicts[t] == 0) fail("no mispredict flush");
       if (replays[t] == 0) fail("no replay flush");
       if (taken_hits[t] == 0) fail("no taken prediction from a trained branch");
+    end
+    $display("predictor port: %0d lookups, %0d allocations, %0d retires, %0d outcomes", itp_lookups,
+             itp_allocations, itp_retires, itp_outcomes);
+    if (itp_lookups == 0 || itp_allocations == 0 || itp_retires == 0 || itp_outcomes == 0) begin
+      fail("a predictor port transfer never happened");
     end
     $display("%0d STATUS reads during traffic", status_reads);
     if (status_reads == 0) fail("STATUS never read during traffic");
