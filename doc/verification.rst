@@ -2345,7 +2345,9 @@ The testbench (``dv/gates/tb_gates.v``) holds ``rst_n`` low for ten
 cycles with every valid and select low, reads ``ID`` and polls ``STATUS``
 until the sweep has ended. It then restarts the four threads in
 consecutive cycles and runs 1,500 cycles of traffic, after which no new
-block is taken and the delivered blocks are executed and retired.
+block is taken and the delivered blocks are executed and retired. No
+predictor answers the predictor port group. ``itp_hit`` and
+``itp_target`` are held low, and the port's outputs are only checked.
 
 During traffic, the following inputs are unknown in the cycles named
 with them, in which the interface lets the block ignore them, and known
@@ -2386,9 +2388,15 @@ is low in one cycle of four and a random thread is held now and then.
 
    * - Check
      - When
-   * - ``bpu_ready``, ``ft_valid``, ``apb_pready`` and ``apb_pslverr``
-       are known
+   * - ``bpu_ready``, ``ft_valid``, ``apb_pready``, ``apb_pslverr``
+       and the predictor port valids ``itp_lk_valid``, ``itp_al_valid``,
+       ``itp_rt_valid`` and ``itp_oc_valid`` are known
      - every cycle from the first after reset
+   * - ``itp_oc_ind``, ``itp_oc_misp`` and ``itp_oc_target`` are known,
+       and zero while ``itp_oc_valid`` is low
+     - every cycle from the first after reset
+   * - ``itp_al_ind`` and ``itp_al_ovr`` are known
+     - every cycle with ``itp_al_valid`` high
    * - Every payload field of a transferred block is known (thread,
        handle, start PC, end offset, taken, next PC and the four slot
        fields)
@@ -2424,6 +2432,9 @@ is low in one cycle of four and a random thread is held now and then.
    * - None of those inputs had a known bit at a clock edge during
        traffic in a cycle in which it is listed as unknown
      - every edge of traffic, reported at the end
+   * - A lookup, an allocation, a retire and an outcome each appeared on
+       the predictor port during traffic
+     - at the end
    * - No fetch-target transfer for 300 cycles during traffic, or the
        run past cycle 6,000 (watchdog)
      - fails the run
