@@ -312,7 +312,9 @@ retires in order, so the tables are trained. It checks in every cycle that
 the control outputs ``bpu_ready``, ``ft_valid``, ``apb_pready`` and
 ``apb_pslverr`` are known, and on every transferred block that the payload
 is known and the start PC is the expected one. At the end it reads the
-retired and mispredict counters, ``PROTO_ERR`` and ``STATUS``.
+retired and mispredict counters, ``PROTO_ERR`` and ``STATUS``. On this
+tree it also checks the predictor port group, whose ``itp_hit`` and
+``itp_target`` it holds low (section From unknown state on this tree).
 
 During traffic, every input in the table below is unknown (every bit X) in
 each cycle that its row names, in which the interface specification lets
@@ -490,10 +492,26 @@ worked out from the predictor's interface and specification.
      - 2 s of simulation, 53 s for the whole target with the BPU's test
      - 46 s of simulation, 56 s for the predictor's part of the target
 
+On this tree the BPU's testbench also checks the predictor port group.
+The valids ``itp_lk_valid``, ``itp_al_valid``, ``itp_rt_valid`` and
+``itp_oc_valid`` are known in every cycle after reset, ``itp_oc_ind``,
+``itp_oc_misp`` and ``itp_oc_target`` are known in every cycle and zero
+while ``itp_oc_valid`` is low, and ``itp_al_ind`` and ``itp_al_ovr`` are
+known whenever ``itp_al_valid`` is high. The test fails if no lookup,
+allocation, retire or outcome appeared on the port during traffic. An
+unknown value forced on ``itp_rt_valid``, ``itp_oc_target`` or
+``itp_al_ovr`` for 100 cycles of a ``make gates-rtl`` build fails the
+matching check. No make target repeats those forced runs.
+
 The BPU's netlist of this tree (274,597 cells and 137 macros, section
-Synthesis) passes its test in ``make gates`` with every figure of the
-table in section From unknown state, in 2,597 cycles. Its simulation took
-1,083 s.
+Synthesis) passes these checks in ``make gates`` with every figure of the
+table in section From unknown state, in 2,597 cycles, and so does the RTL
+in ``make gates-rtl``. Both saw 1,479 lookups, 1,360 allocations and 900
+retires and outcomes on the predictor port during traffic, with every
+port group output known where the checks above require it. The netlist
+was synthesized by ``make synth`` just before, so ``make gates
+GATES_TOPS=hc_bpu_top`` found it up to date and took 348 s, 324 s of it
+in simulation, on an otherwise quiet machine.
 
 Both netlists were synthesized by the flow's synth step with the commands
 of ``syn/gates.sh`` just before, so the run of ``make gates`` found them

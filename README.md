@@ -177,7 +177,7 @@ QEMU user mode (`qemu-riscv64`), because Spike is not served here
 | Formal proofs (arbiter, write buffer and wait bound, history and folds at a 32-bit buffer, return stacks, FTQ at eight entries; predictor records, hit thread, write-buffer wait bound and sweeps) | unbounded (k-induction or PDR), all passed, and the cover traces reached | | `make formal` |
 | Mutants (48 one-line faults of release 1.0, and 30 rows M049 to M078 for the predictor and the changed BPU lines) | 64 killed, 12 proved equivalent, 2 waived, none survived | at most 2 waived | `make mutants`, in the two-core `.ci/run` on this tree |
 | Worst setup slack of the full-size BPU at 3.0 ns, slow corner, no wires | +964.3 ps on release 1.0, +510.9 ps on this tree, total negative slack 0 | no negative slack | `make synth` |
-| BPU netlist from unknown state, unknown idle inputs | pass in 2,597 cycles on release 1.0 and on this tree | | `make gates` |
+| BPU netlist from unknown state, unknown idle inputs | pass in 2,597 cycles on release 1.0 and on this tree, on this tree with the predictor port group's valids, outcome fields and allocation flags known | | `make gates` |
 | Predictor netlist from unknown state, unknown idle inputs | pass in 974 cycles on this tree | | `make gates` |
 | BPU netlist beside the RTL, `four_thread_c` and `reset_traffic` | every output equal in every cycle on release 1.0 and on this tree | | `make gates-top` |
 | Predictor netlist beside the RTL, `itp_four_a` and `itp_reset_traffic` | every output equal in every cycle on this tree, with the BPU's RTL and with its netlist | | `make gates-top` |
