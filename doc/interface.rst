@@ -166,7 +166,11 @@ Port                 Dir  Width  Meaning
 ``itp_lk_valid``     out  1      A block is in s1 (tagged tables read)
 ``itp_lk_tid``       out  2      Thread of the s1 block
 ``itp_lk_pc``        out  47     Start PC of the s1 block, ``pc[47:1]``
-``itp_lk_fold``      out  238    The thread's pre-block folded histories
+``itp_lk_fold``      out  238    The thread's pre-block folded histories: bits 76:0
+                                 the index folds FI of tables 1 to 7 (11 bits each,
+                                 table 1 lowest), bits 160:77 the tag folds FT1 (12
+                                 bits each), bits 237:161 the tag folds FT2 (11 bits
+                                 each)
 ``itp_lk_path``      out  16     The thread's pre-block path history
 ``itp_hit``          in   1      The predictor has a target for the s3 block
 ``itp_target``       in   47     The predictor's target, ``pc[47:1]``

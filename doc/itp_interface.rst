@@ -40,8 +40,11 @@ Port                Width  Meaning
 ``itp_lk_valid``    1      A block is in the BPU's s1
 ``itp_lk_tid``      2      Thread
 ``itp_lk_pc``       47     Start PC of the block, ``pc[47:1]``
-``itp_lk_fold``     238    The thread's folded histories as hc_tage hashes them
-                           (BPU include file, ``HC_FOLD_*``)
+``itp_lk_fold``     238    The thread's folded histories as hc_tage hashes them:
+                           bits 76:0 the index folds FI of tables 1 to 7 (11
+                           bits each, table 1 lowest), bits 160:77 the tag
+                           folds FT1 (12 bits each), bits 237:161 the tag
+                           folds FT2 (11 bits each)
 ``itp_lk_path``     16     The thread's path history
 ==================  =====  ========================================================
 
@@ -57,8 +60,8 @@ Port                Width  Meaning
 
 Both come from flops. ``itp_hit`` is low while the predictor is in reset,
 during its initialization sweep and for every lookup that sampled
-``CTRL.EN`` clear in i1, so hits stop and start two cycles after a write
-of ``CTRL.EN``.
+``CTRL.EN`` clear in i1, so ``itp_hit`` follows a write of ``CTRL.EN`` from
+the third cycle after its access phase.
 
 Allocation (in, BPU s3)
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -290,8 +290,10 @@ Initialization sweep
 
 After every reset the sweep writes every row of the five tables with all
 zeros, one row per cycle, rows 0 to 511. It starts in the first cycle
-after the internal reset and runs for 512 cycles, in which
-``STATUS.SWEEP_BUSY`` is set. Every lookup in those cycles is invalid, so
+after the internal reset, which is the cycle before ``itp_ready`` rises,
+and runs for 512 cycles, in which ``STATUS.SWEEP_BUSY`` is set. So
+``STATUS.SWEEP_BUSY`` reads 1 in the first 511 cycles with ``itp_ready``
+high, and the first valid lookup can come in the 512th. Every lookup in those cycles is invalid, so
 a block read before the sweep's last write never hits and leaves an
 invalid record. The buffer cannot hold a packet during the sweep, because
 every record is invalid after reset.

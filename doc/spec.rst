@@ -290,12 +290,15 @@ offset, inclusive).
 Fetch side
 ~~~~~~~~~~
 
-The fetch side presents one block per cycle. It chooses round robin
-among threads that have blocks not yet transferred and whose
-``ft_hold`` bit is low. The blocks of one thread are presented in
-program order. A block is transferred when ``ft_valid`` and ``ft_ready``
-are both high. A block written into the FTQ at the end of cycle ``x`` can
-be presented from ``x+1`` at the earliest. The testbench does not
+The fetch side presents one block per cycle. The payload is read from a
+RAM, so the thread and block for a cycle are chosen in the cycle before,
+round robin among threads that have blocks not yet transferred and whose
+``ft_hold`` bit is low in that earlier cycle. The blocks of one thread
+are presented in program order. A block is transferred when ``ft_valid``
+and ``ft_ready`` are both high. A block written into the FTQ at the end
+of cycle ``x`` can be presented from ``x+2`` at the earliest. A thread
+whose ``ft_hold`` rises in the cycle it is presented leaves the port
+empty in that cycle. The testbench does not
 predict the thread order on the port, only each thread's program order. ``ft_valid`` is never high while ``ft_hold`` of the
 presented thread is high, so a block that was presented but not taken
 can be withdrawn and presented later.
@@ -446,7 +449,9 @@ reach their targets and returns are predicted by the return stacks.
 
 Not-a-branch record
    If the window way exists and a valid slot at offset ``o`` is in its
-   view, that slot's valid bit is cleared (mask: the slot's valid bit).
+   view (slot 0 when both slots are at ``o``), that slot's valid bit is
+   cleared (mask: the slot's valid bit). The mispredict rules below take
+   the same slot.
 
 Mispredict record, slot at ``o`` exists in the window way's view
    If the record is not taken and its type or compressed flag differ
@@ -641,7 +646,8 @@ The initialization sweep writes every entry with tag 0, thread 0,
 ``u`` 0 and both counters at 3 (weakly not taken), so every row reads
 ``0x0000_06C0_001B`` after it.
 
-Each thread also has a 4-bit use-alternate counter, reset to 8. It is
+Each thread also has a 4-bit use-alternate counter, reset to 8, and kept
+by a restart flush. It is
 held by the training unit and read by the prediction in s2.
 
 Folded histories
@@ -811,7 +817,7 @@ and the slot's counter that of its physical slot.
    table above ``P``.
 
 The use-alternate counter computed in u2 is written at the end of u3
-under ``train_valid_u3`` and is forwarded from the u3 flops until then.
+under ``train_valid_u3``, whether or not the packet is later dropped, and is forwarded from the u3 flops until then.
 A block in s2 in the cycle after u2 therefore sees the new value. The
 LFSR of section BTB update steps once for a block that allocates a BTB
 entry or attempts a tagged allocation. The step is taken and forwarded
@@ -899,7 +905,10 @@ After every reset the sweep writes every row of every table, one row per
 cycle, rows 0 to 1,023: every BTB way row with all zeros (invalid),
 bimodal rows 0 to 511 with every counter at 1 (``0x5555...``), and
 every row of the seven tagged tables with ``0x0000_06C0_001B``. It takes
-1,024 cycles and starts in the first cycle after the internal reset.
+1,024 cycles and starts in the first cycle after the internal reset,
+which is the cycle before ``bpu_ready`` rises. So ``STATUS.SWEEP_BUSY``
+reads 1 in the first 1,023 cycles with ``bpu_ready`` high, and the first
+grant can come in the 1,024th.
 During the sweep ``STATUS.SWEEP_BUSY`` is set, no thread is granted, the
 write buffer is empty (nothing can retire) and flushes are accepted, so a
 restart flush during the sweep activates its thread, which is first
