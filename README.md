@@ -237,3 +237,4 @@ review or probe found, with its reason.
 29. The judging limit of target 2 (2,000 reference mispredictions) does not keep the seed spread of `fnptr` inside the 5% margin, because ten testbench seeds give ratios from 1.034 to 1.057 on that trace, so its verdict depends on the seed (verification plan, section Target 2 on fnptr).
 30. The BPU and the predictor each synchronize `rst_n` with a two-flop synchronizer of their own, so when `rst_n` rises close to a clock edge their internal resets, and `bpu_ready` and `itp_ready`, can end a cycle apart, which simulation never shows and the testbench's check of equal ready signals cannot catch. Nothing crosses the blocks until the BPU's sweep ends, so no request is lost (indirect-target predictor specification, section Reset).
 31. A lookup that reads a row in the cycle the aging sweep writes it misses in that table, because the bypass hands i2 an all-zero entry rather than the entry with its useful bit cleared, so during a sweep some lookups lose their provider and may allocate over a live entry (indirect-target predictor interface, section Where requests meet).
+32. The fetch checker's `ft_not_discarded` sees a flush's discards only from the second cycle after the flush is presented, because its shadow of the FTQ marks a discarded handle at the end of the cycle that processes the flush, so a block presented in the first cycle after its flush, which the interface forbids, is not caught by that assertion (Hogchoker-BPU interface, section Fetch target).
