@@ -1064,6 +1064,12 @@ and we did not find why.
      - 965 s
      - this tree with the predictor and the k-induction buffer proof,
        clean clone, empty ``HOME``, machine otherwise idle
+   * - Eight cores
+     - 14 min 46 s
+     - 450 s
+     - this tree with the predictor port group in the BPU's gate-level
+       testbench, clean clone, empty ``HOME``, beside one Verilator
+       testbench build in another folder
    * - Two cores (``taskset -c 0,1``)
      - 115 min 0 s
      - 3,400 s

@@ -189,7 +189,7 @@ QEMU user mode (`qemu-riscv64`), because Spike is not served here
 | Layout of hc_ras, 4 entries per thread | pass, worst setup +1,120.2 ps and hold +38.8 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
 | Layout of hc_upd, full size | pass, worst setup +249.2 ps and hold +36.7 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
 | Layout of hc_ftq, 40 entries | pass, worst setup +1,107.9 ps and hold +32.7 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
-| CI run on a clean clone | 28 min 24 s on eight cores on release 1.0 (198 passed, 2 known failures). On this tree 32 min 24 s on eight cores and 115 min 0 s on two (`taskset -c 0,1`, before the faster buffer proof), 291 passed, 0 failed, 3 known failures, every proof, coverage and mutant check passed (Known issue 28) | half an hour on eight cores, below 80 min on two | `.ci/run` (`make ci`) |
+| CI run on a clean clone | 28 min 24 s on eight cores on release 1.0 (198 passed, 2 known failures). On this tree 14 min 46 s on eight cores (`make mutants` 450 s) and 115 min 0 s on two (`taskset -c 0,1`, before the faster buffer proof), 291 passed, 0 failed, 3 known failures, every proof, coverage and mutant check passed (Known issue 28) | half an hour on eight cores, below 80 min on two | `.ci/run` (`make ci`) |
 
 ## Documents
 
