@@ -1068,8 +1068,8 @@ and we did not find why.
      - 14 min 46 s
      - 450 s
      - this tree with the predictor port group in the BPU's gate-level
-       testbench, clean clone, empty ``HOME``, beside one Verilator
-       testbench build in another folder
+       testbench, clean clone, empty ``HOME``, with other work of
+       unmeasured load on the machine
    * - Two cores (``taskset -c 0,1``)
      - 115 min 0 s
      - 3,400 s
