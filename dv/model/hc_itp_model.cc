@@ -97,10 +97,12 @@ const ItpCycle &ItpModel::step(int64_t now, const ItpInputs &inputs) {
     cycle_.tags = inputs.request.tag;
   }
 
-  // t1: the retired handle's record is read and its valid bit cleared
+  // t1: the retired handle's record is read and its valid bit cleared. An allocation of the
+  // same handle in this cycle wins, and the training finds no record.
   if (inputs.retire) {
     unsigned handle = inputs.retire_handle % kItpHandles;
-    trainings_.push_back({now + 2, inputs.retire_tid & 3, record_valid_[handle], records_[handle]});
+    bool met = inputs.alloc && inputs.alloc_handle % kItpHandles == handle;
+    trainings_.push_back({now + 2, inputs.retire_tid & 3, record_valid_[handle] && !met, records_[handle]});
     record_valid_[handle] = false;
   }
 

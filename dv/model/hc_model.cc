@@ -168,6 +168,9 @@ int Model::cycle(int64_t number) {
   alloc_export_ = AllocExport();
   retire_export_ = RetireExport();
   outcome_export_ = OutcomeExport();
+  port_retire_ = RetireExport();
+  port_outcome_ = OutcomeExport();
+  port_clash_ = false;
   ind_override_due_ = false;
   ind_override_seen_ = false;
   alloc_export_seen_ = false;
@@ -248,11 +251,14 @@ void Model::advance() {
   inputs.alloc_ind = alloc_export_.ind;
   inputs.alloc_ovr = alloc_export_.ovr;
   inputs.alloc_target = itp_target(alloc_export_.target);
-  inputs.retire = retire_export_.valid;
-  inputs.retire_tid = retire_export_.tid;
-  inputs.retire_handle = retire_export_.handle;
-  inputs.outcome = outcome_export_.valid;
-  inputs.outcome_value = ItpOutcome{outcome_export_.ind, outcome_export_.misp, itp_target(outcome_export_.target)};
+  port_clash_ = (port_retire_.valid && retire_export_.valid) || (port_outcome_.valid && outcome_export_.valid);
+  const RetireExport &retire = retire_export_.valid ? retire_export_ : port_retire_;
+  const OutcomeExport &outcome = outcome_export_.valid ? outcome_export_ : port_outcome_;
+  inputs.retire = retire.valid;
+  inputs.retire_tid = retire.tid;
+  inputs.retire_handle = retire.handle;
+  inputs.outcome = outcome.valid;
+  inputs.outcome_value = ItpOutcome{outcome.ind, outcome.misp, itp_target(outcome.target)};
   inputs.age_enable = itp_age_enable_;
   inputs.age_period = itp_age_period_;
   itp_.step(now_, inputs);
@@ -849,6 +855,18 @@ int Model::itp_outcome(bool ind, bool misp, uint64_t target) {
                text(expected.ind, expected.misp, expected.target), text(ind, misp, target));
 }
 
+int Model::itp_port_retire(unsigned tid, unsigned handle) {
+  if (advanced_) return mismatch("itp port retire", "before the cycle's first event", "after it");
+  port_retire_ = RetireExport{true, now_, tid % kThreads, handle % kItpHandles};
+  return 0;
+}
+
+int Model::itp_port_outcome(bool ind, bool misp, uint64_t target) {
+  if (advanced_) return mismatch("itp port outcome", "before the cycle's first event", "after it");
+  port_outcome_ = OutcomeExport{true, now_, ind, misp, target & kVaddrMask};
+  return 0;
+}
+
 int Model::end_cycle() {
   advance();
   int result = 0;
@@ -883,6 +901,7 @@ int Model::end_cycle() {
                          "none");
     }
     if (outcome_export_.valid && !outcome_export_seen_) result |= mismatch("itp outcome", "outcome", "none");
+    if (port_clash_) result |= mismatch("itp port", "testbench retire or outcome in an idle cycle", "export busy");
   }
 
   // Buffered BTB and bimodal writes that could have gone. Any write waiting for a read makes the cycle blocked.

@@ -129,6 +129,11 @@ class Model {
   int itp_retire(unsigned tid, unsigned handle);
   int itp_outcome(bool ind, bool misp, uint64_t target);
   void itp_enable(bool on) { itp_attached_ = on; }
+
+  // A retire or outcome that the testbench drives into the predictor in a cycle whose
+  // export is idle, given before the cycle's first event
+  int itp_port_retire(unsigned tid, unsigned handle);
+  int itp_port_outcome(bool ind, bool misp, uint64_t target);
   bool itp_attached() const { return itp_attached_; }
 
   uint64_t counter(unsigned index) const;
@@ -335,6 +340,9 @@ class Model {
   AllocExport alloc_export_;
   RetireExport retire_export_;
   OutcomeExport outcome_export_;
+  RetireExport port_retire_;
+  OutcomeExport port_outcome_;
+  bool port_clash_ = false;
   bool ind_override_due_ = false;
   unsigned ind_override_tid_ = 0;
   bool ind_override_seen_ = false;

@@ -169,6 +169,17 @@ int hcm_itp_write(int table, int row, const svBitVecVal *data, const svBitVecVal
                          unsigned(source));
 }
 
+int hcm_itp_port_retire(int tid, int handle) { return model.itp_port_retire(unsigned(tid), unsigned(handle)); }
+
+int hcm_itp_port_outcome(int ind, int misp, long long target) {
+  return model.itp_port_outcome(ind != 0, misp != 0, uint64_t(target));
+}
+
+int hcm_itp_training(void) {
+  const hc::ItpCycle &cycle = model.itp_expected();
+  return int(cycle.train) | int(cycle.train_record_valid) << 1;
+}
+
 int hcm_itp_enable(int on) {
   model.itp_enable(on != 0);
   return 0;

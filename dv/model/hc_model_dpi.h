@@ -57,6 +57,7 @@ int hcm_end_cycle(void);
 //
 // Call order within a cycle, the existing calls included:
 //   hcm_cycle
+//   hcm_itp_port_retire, hcm_itp_port_outcome
 //   hcm_ctrl_write, hcm_age_period, hcm_itp_ctrl_write, hcm_itp_age_period
 //   hcm_tage_read, hcm_override, hcm_grant, hcm_alloc, hcm_fetch
 //   hcm_itp_lookup, hcm_itp_predict, hcm_itp_ind_override, hcm_itp_alloc, hcm_itp_record
@@ -98,6 +99,16 @@ int hcm_itp_outcome(int ind, int misp, long long target);
 int hcm_itp_packet(int enqueued, int dropped);
 int hcm_itp_write(int table_number, int row, const svBitVecVal *data, const svBitVecVal *mask,
                   int source);
+
+// The testbench's own retire or outcome at the predictor's ports, in a cycle in which
+// the BPU exports none. Called right after hcm_cycle. The predictor takes it as it
+// would take the export, and an export in the same cycle is a mismatch.
+int hcm_itp_port_retire(int tid, int handle);
+int hcm_itp_port_outcome(int ind, int misp, long long target);
+
+// The predictor's t3 training of the current cycle: bit 0 a training, bit 1 its
+// record valid. Valid once the cycle's first event has been given.
+int hcm_itp_training(void);
 
 // Attaches (1, the default) or detaches (0) the predictor. Detached, the model's
 // s3 sees no hit, hcm_itp_predict must show no hit, the BPU's exports

@@ -2650,6 +2650,57 @@ void test_itp_pipeline() {
   EXPECT(provider.writes[1].valid && provider.writes[1].data == itp_entry(0x900, 2, 1, 1, true));
 }
 
+// An allocation and a training read of one handle in one cycle. The allocation writes
+// its record and leaves it valid, and the training finds no record.
+void test_itp_meet() {
+  ItpModel itp;
+  itp_initialize(itp);
+  ItpLookup first = itp_request(0, {1, 2, 3, 4, 5}, {1, 2, 3, 4, 5});
+  ItpLookup second = itp_request(0, {11, 12, 13, 14, 15}, {6, 7, 8, 9, 10});
+  ItpInputs idle;
+
+  itp.step(0, itp_lookup_input(first));
+  itp.step(1, itp_lookup_input(second));
+  itp.step(2, itp_alloc_input(0, 12, 0x300));
+  EXPECT(itp.record_valid(12) && itp.record(12).index == first.index);
+
+  // Handle 12 is allocated again and retired in cycle 3
+  ItpInputs inputs = itp_alloc_input(0, 12, 0x500);
+  inputs.retire = true;
+  inputs.retire_tid = 0;
+  inputs.retire_handle = 12;
+  const ItpCycle &met = itp.step(3, inputs);
+  EXPECT(met.record && met.record_handle == 12 && met.record_valid);
+  EXPECT(itp.record_valid(12) && itp.record(12).index == second.index && itp.record(12).used == 0x500);
+
+  // t3: no record, so nothing trains and only IND, MISP and NO_RECORD count
+  itp.step(4, idle);
+  inputs = idle;
+  inputs.outcome = true;
+  inputs.outcome_value = ItpOutcome{true, true, 0x900};
+  const ItpCycle &untrained = itp.step(5, inputs);
+  EXPECT(untrained.train && !untrained.train_record_valid);
+  EXPECT(itp.counter(kItpCounterNoRecord) == 1 && itp.counter(0) == 1 && itp.counter(1) == 1);
+  EXPECT(itp.counter(kItpCounterAllocs) == 0 && itp.counter(kItpCounterAllocFail) == 0 && itp.lfsr() == kItpLfsrSeed);
+  EXPECT(!itp.step(6, idle).enqueue && itp.buffered() == 0);
+
+  // The next retire of handle 12 trains the record of the second lookup
+  inputs = idle;
+  inputs.retire = true;
+  inputs.retire_tid = 0;
+  inputs.retire_handle = 12;
+  itp.step(10, inputs);
+  itp.step(11, idle);
+  inputs = idle;
+  inputs.outcome = true;
+  inputs.outcome_value = ItpOutcome{true, true, 0x900};
+  const ItpCycle &trained = itp.step(12, inputs);
+  EXPECT(trained.train && trained.train_record_valid && !itp.record_valid(12));
+  EXPECT(itp.counter(kItpCounterNoRecord) == 1 && itp.counter(kItpCounterAllocs) == 1);
+  EXPECT(itp.recent().find(1, 12) && !itp.recent().find(0, 11));
+  EXPECT(itp.step(13, idle).enqueue);
+}
+
 // Twelve trainings of a packet each against an aging sweep on the same table. The
 // sweep and the buffer take turns on T5, so the buffer fills and drops every other
 // packet from the eighth on. Every packet is an allocation in T5, because T1 to T4
@@ -2896,6 +2947,34 @@ void test_model_itp_sweep() {
   EXPECT(alone.itp_predict(false, 0) == 0 && alone.end_cycle() == 0);
   alone.cycle(1);
   EXPECT(alone.itp_predict(true, 0x1000) != 0 && contains(alone.last_mismatch, "itp predict expected=no hit"));
+}
+
+// A retire and an outcome that the testbench drives into the predictor in cycles
+// without exports. The handle holds no record, so the training counts NO_RECORD.
+void test_model_itp_ports() {
+  Model model;
+  model.echo = false;
+  int64_t now = 0;
+  sweep(model, now);
+  auto idle = [&model] {
+    return model.itp_lookup(false, itp_same(0), itp_same(0)) | model.itp_predict(false, 0) |
+           model.itp_ind_override(false, 0);
+  };
+
+  model.cycle(now++);
+  EXPECT(model.itp_port_retire(2, 5) == 0 && idle() == 0 && model.end_cycle() == 0);
+  model.cycle(now++);
+  EXPECT(idle() == 0 && model.end_cycle() == 0);
+  model.cycle(now++);
+  EXPECT(model.itp_port_outcome(true, true, 0x4000) == 0 && idle() == 0);
+  EXPECT(model.itp_expected().train && !model.itp_expected().train_record_valid && model.end_cycle() == 0);
+  EXPECT(model.itp().counter(kItpCounterNoRecord) == 1 && model.itp().counter(6) == 1 &&
+         model.itp().counter(7) == 1);
+
+  // Too late once the cycle has begun
+  model.cycle(now++);
+  EXPECT(idle() == 0 && model.itp_port_retire(0, 1) != 0 &&
+         contains(model.last_mismatch, "itp port retire expected=before the cycle's first event"));
 }
 
 // 0x1000 of thread 0 ends at a far indirect call at offset 4. T3 of the predictor
@@ -3256,9 +3335,11 @@ int main(int argc, char **argv) {
       {"itp_recent", test_itp_recent},
       {"itp_init_gate", test_itp_init_gate},
       {"itp_pipeline", test_itp_pipeline},
+      {"itp_meet", test_itp_meet},
       {"itp_buffer_drop", test_itp_buffer_drop},
       {"itp_aging_records", test_itp_aging_records},
       {"model_itp_sweep", test_model_itp_sweep},
+      {"model_itp_ports", test_model_itp_ports},
       {"model_indirect_override", test_model_indirect_override},
       {"model_tage_and_indirect", test_model_tage_and_indirect},
       {"dpi", test_dpi},
