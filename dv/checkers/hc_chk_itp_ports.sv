@@ -26,7 +26,11 @@ module hc_chk_itp_ports (
     input logic         mon_init_busy,
     input logic         mon_record_wr_en,
     input logic [  5:0] mon_record_wr_handle,
-    input logic [273:0] mon_record_wr_data
+    input logic [273:0] mon_record_wr_data,
+    input logic         mon_train_valid,
+    input logic         mon_train_rec_valid,
+    input logic         mon_pkt_enqueue,
+    input logic         mon_pkt_drop
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -69,17 +73,36 @@ module hc_chk_itp_ports (
 
   // Allocation, retire and outcome
   outcome_after_retire :
-  assert property (@(posedge clk) disable iff (!rst_n) itp_rt_valid |-> ##2 itp_oc_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) itp_rt_valid && itp_ready |-> ##2 itp_oc_valid)
   else $error("%m: no outcome two cycles after a retire of handle %0d", $past(itp_rt_handle, 2));
+
+  retire_ignored_until_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) itp_rt_valid && !itp_ready |-> ##2 !mon_train_valid)
+  else $error("%m: retire of handle %0d trained before itp_ready", $past(itp_rt_handle, 2));
 
   outcome_needs_retire :
   assert property (@(posedge clk) disable iff (!rst_n) itp_oc_valid |-> $past(itp_rt_valid, 2))
   else $error("%m: outcome without a retire two cycles earlier");
 
-  alloc_retire_apart :
+  // Allocation and retire of one handle in one cycle
+  // The allocation wins. Its record is written and armed as usual (the record checker follows
+  // it from here), and the training finds no record, so it trains nothing.
+  wire alloc_meets_retire = itp_ready && itp_al_valid && itp_rt_valid && itp_al_handle == itp_rt_handle;
+
+  meet_writes_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-    itp_al_valid && itp_rt_valid |-> itp_al_handle != itp_rt_handle)
-  else $error("%m: allocation and retire of handle %0d in one cycle", itp_al_handle);
+    alloc_meets_retire |-> mon_record_wr_en && mon_record_wr_handle == itp_al_handle)
+  else $error("%m: allocation of handle %0d that met its retire wrote no record", itp_al_handle);
+
+  meet_finds_no_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_meets_retire |-> ##2 mon_train_valid && !mon_train_rec_valid)
+  else $error("%m: retire of handle %0d that met its allocation trained with a record", $past(itp_rt_handle, 2));
+
+  meet_trains_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_meets_retire |-> ##3 !mon_pkt_enqueue && !mon_pkt_drop)
+  else $error("%m: retire of handle %0d that met its allocation left a packet", $past(itp_rt_handle, 3));
 
   record_follows_alloc :
   assert property (@(posedge clk) disable iff (!rst_n)

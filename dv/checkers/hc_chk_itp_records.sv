@@ -117,6 +117,10 @@ module hc_chk_itp_records #(
         expect_handle
     );
 
+  met_finds_no_record :
+  assert property (@(posedge clk) disable iff (!rst_n) train_valid_t3 && expect_met |-> !train_rec_valid_t3)
+  else $error("%m: handle %0d trains with a record, though its read met an allocation", expect_handle);
+
   record_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
     train_valid_t3 && !expect_met && expect_armed |-> train_rec_valid_t3)

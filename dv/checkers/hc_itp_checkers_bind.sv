@@ -31,7 +31,11 @@ bind hc_itp_top hc_chk_itp_ports u_chk_itp_ports (
     .mon_init_busy       (mon_init_busy),
     .mon_record_wr_en    (mon_record_wr_en),
     .mon_record_wr_handle(mon_record_wr_handle),
-    .mon_record_wr_data  (mon_record_wr_data)
+    .mon_record_wr_data  (mon_record_wr_data),
+    .mon_train_valid     (mon_train_valid),
+    .mon_train_rec_valid (mon_train_rec_valid),
+    .mon_pkt_enqueue     (mon_pkt_enqueue),
+    .mon_pkt_drop        (mon_pkt_drop)
 );
 
 // The enable bit of a lookup is seen here only in the record of an allocated block
