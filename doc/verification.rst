@@ -104,7 +104,9 @@ specification defines their effects.
 #. Start of cycle. The four use-alternate counters on ``mon_usealt`` are
    compared with the model's (``hcm_usealt``). These are the values that
    the s2 stage reads in this cycle. The predictor's ``mon_lfsr`` is
-   compared with ``hcm_itp_lfsr``.
+   compared with ``hcm_itp_lfsr``. A retire or outcome that the
+   testbench drives into the predictor itself goes to the model here
+   (``hcm_itp_port_retire``, ``hcm_itp_port_outcome``).
 #. Control-register writes, for an APB write to ``CTRL`` or
    ``AGE_PERIOD`` whose access phase is this cycle (``hcm_ctrl_write``
    with all four ``CTRL`` bits, ``hcm_age_period``), then the same for the
@@ -127,7 +129,9 @@ specification defines their effects.
    decision and the table writes, T1 first (``hcm_itp_retire``,
    ``hcm_itp_outcome``, ``hcm_itp_packet``, ``hcm_itp_write`` with the
    source from ``mon_wr_source``).
-#. Resolve, flush, retire and end of cycle.
+#. Resolve, flush, retire and end of cycle. Then ``mon_train_valid``,
+   and ``mon_train_rec_valid`` in a cycle with a training, are compared
+   with the model's t3 training (``hcm_itp_training``).
 
 Unit testbenches
 ----------------
@@ -1045,8 +1049,9 @@ predictor counters and ``STATUS`` over APB and compares them with
 ``hcm_itp_counter``.
 
 Only in ``itp_reset_traffic`` does the testbench drive lookups of its
-own into the predictor (below). Otherwise the predictor's lookup inputs
-are the BPU's.
+own into the predictor, and only in ``itp_alloc_retire_meet`` retires
+and outcomes of its own (below). Otherwise the predictor's inputs are
+the BPU's exports.
 
 ``+no_itp`` holds ``itp_hit`` and ``itp_target`` low at the BPU and calls
 ``hcm_itp_enable(0)``, so the BPU runs as if no predictor were attached.
@@ -1091,8 +1096,11 @@ the specification:
   stack, the same next PC. A far slot block must go to the predictor's
   target with a hit and to the next window without one. A block end that
   moved from a taken branch onto an indirect slot needs an override.
+* An allocation and a retire of one handle in one cycle must give a
+  training without a record two cycles later. The next retire of that
+  handle must train with a record when the allocation's lookup was valid.
 * The counters that the ports show are counted from them: ``IND`` and
-  ``MISP`` from the outcome export, ``USED`` from allocations that end at
+  ``MISP`` from the outcome export and the testbench's own outcomes, ``USED`` from allocations that end at
   an indirect slot in a cycle with ``itp_hit``, ``OVERRIDES`` from
   ``itp_al_ovr`` and ``DROPPED`` from ``mon_pkt_drop``. An APB write to a
   counter replaces that cycle's increment. The registers must equal these
@@ -1238,6 +1246,15 @@ the fast front end and retire of ``zero_bubble``, and ``mix`` for
      - ``indhot`` on four threads, the ``throughput`` measurement, at least
        1,000 predictor hits
      - Target 1 with the predictor hitting
+   * - ``itp_alloc_retire_meet``
+     - ``mix`` with ``$fast``. In 5% of the cycles in which the BPU
+       allocates and exports no retire, the testbench retires the
+       allocated handle at the predictor's ports itself, with an indirect
+       misprediction as its outcome two cycles later. At least 20 such
+       meetings, 5 of them on a record that was still valid (its block was
+       flushed), and 10 met records trained later by their block's retire
+     - An allocation and a retire of one handle in one cycle, which the
+       BPU never presents
 
 Targets
 ~~~~~~~
@@ -1452,9 +1469,11 @@ them.
        initialization sweep, and comes only from a valid lookup two cycles
        earlier. A lookup is valid exactly when ``itp_lk_valid`` and
        ``itp_ready`` are high and the sweep is not running. The outcome comes
-       exactly two cycles after its retire, an allocation and a retire never
-       name one handle in one cycle, and the record write follows the
-       allocation port while ready
+       exactly two cycles after a retire taken while ready, and a retire
+       before ``itp_ready`` trains nothing. The record write follows the
+       allocation port while ready. When an allocation and a retire name one
+       handle in one cycle, the record is written, and two cycles later the
+       training finds no record and leaves no packet
    * - ``hc_chk_itp_lookup``
      - ``hc_itp_top`` and ``hc_itp_pred``
      - A shadow of the five tables is kept from the write ports with their
@@ -1474,7 +1493,9 @@ them.
      - Each handle is armed by an allocation with the lookup's valid bit and
        disarmed by the read of a training in the retire cycle. A training
        comes exactly two cycles after its read, trains with a valid record
-       only when its handle was armed, and never loses an armed record. At
+       only when its handle was armed, and never loses an armed record. A
+       read that meets an allocation of its handle finds no record, and the
+       allocation arms the handle. At
        ``hc_itp_rec`` the training names the handle and thread read and
        carries the record allocated
    * - ``hc_chk_itp_writes``
@@ -1980,8 +2001,10 @@ hc_itp_upd and Buffer proof of hc_itp_upd).
        with the handle and thread read. A training has a valid record only
        when its handle was armed or allocated with a valid lookup in the
        read cycle, and an armed handle that met no allocation trains with
-       a valid record. The cover task trains one handle twice, with an
-       allocation between.
+       a valid record. The proof allows a valid record to a read that meets
+       an allocation, so that such a read finds none is checked only in
+       simulation (``hc_chk_itp_records``). The cover task trains one
+       handle twice, with an allocation between.
      - abc pdr
      - unbounded
      - 2 s

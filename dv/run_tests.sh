@@ -159,6 +159,7 @@ tests+=(
   "itp_dropped|106|+prog0=$cases/indrand +prog1=$cases/indrand +prog2=$cases/indrand +prog3=$cases/indrand $fast +retire_gate=300 +retire_open=100 +itp_age_period=0 +need_itp_drops=1"
   "itp_override_cost|107|+prog0=$cases/indcall $fast +measure_ind_override +need_ind_overrides=200"
   "itp_throughput|108|+test=throughput +prog0=$cases/indhot +prog1=$cases/indhot +prog2=$cases/indhot +prog3=$cases/indhot $fast +wrong_resolve=0 +need_itp_hits=1000"
+  "itp_alloc_retire_meet|109|$itp_mix $fast +itp_meet=50 +need_itp_meets=20 +need_itp_meet_stale=5 +need_itp_meet_kept=10"
 )
 
 # Targets 2 and 3: conditional MPKI over the first lines of every trace, against the

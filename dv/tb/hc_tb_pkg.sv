@@ -55,6 +55,9 @@ package hc_tb_pkg;
   import "DPI-C" function int hcm_itp_lfsr();
   import "DPI-C" function longint hcm_itp_provider_count(input int table_number);
   import "DPI-C" function int hcm_itp_enable(input int on);
+  import "DPI-C" function int hcm_itp_port_retire(input int tid, input int handle);
+  import "DPI-C" function int hcm_itp_port_outcome(input int ind, input int misp, input longint target);
+  import "DPI-C" function int hcm_itp_training();
 
   localparam longint unsigned ImageBase = 64'h10000;
   localparam int NoBranch = -1;

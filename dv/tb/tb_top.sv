@@ -119,6 +119,22 @@ module tb_top;
   wire  [237:0] itp_lk_fold = inject_valid ? inject_fold : bpu_lk_fold;
   wire  [ 15:0] itp_lk_path = inject_valid ? inject_path : bpu_lk_path;
 
+  // Retires and outcomes of the predictor, with the testbench's own in cycles without an export
+  logic         meet_rt_valid = 0;
+  logic [  1:0] meet_rt_tid = 0;
+  logic [  5:0] meet_rt_handle = 0;
+  logic         meet_oc_valid = 0;
+  logic         meet_oc_ind = 0;
+  logic         meet_oc_misp = 0;
+  logic [ 47:1] meet_oc_target = 0;
+  wire          itp_port_rt_valid = itp_rt_valid || meet_rt_valid;
+  wire  [  1:0] itp_port_rt_tid = itp_rt_valid ? itp_rt_tid : meet_rt_tid;
+  wire  [  5:0] itp_port_rt_handle = itp_rt_valid ? itp_rt_handle : meet_rt_handle;
+  wire          itp_port_oc_valid = itp_oc_valid || meet_oc_valid;
+  wire          itp_port_oc_ind = itp_oc_valid ? itp_oc_ind : meet_oc_ind;
+  wire          itp_port_oc_misp = itp_oc_valid ? itp_oc_misp : meet_oc_misp;
+  wire  [ 47:1] itp_port_oc_target = itp_oc_valid ? itp_oc_target : meet_oc_target;
+
   hc_bpu_top u_bpu (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -206,13 +222,13 @@ module tb_top;
       .itp_al_ind   (itp_al_ind),
       .itp_al_ovr   (itp_al_ovr),
       .itp_al_target(itp_al_target),
-      .itp_rt_valid (itp_rt_valid),
-      .itp_rt_tid   (itp_rt_tid),
-      .itp_rt_handle(itp_rt_handle),
-      .itp_oc_valid (itp_oc_valid),
-      .itp_oc_ind   (itp_oc_ind),
-      .itp_oc_misp  (itp_oc_misp),
-      .itp_oc_target(itp_oc_target),
+      .itp_rt_valid (itp_port_rt_valid),
+      .itp_rt_tid   (itp_port_rt_tid),
+      .itp_rt_handle(itp_port_rt_handle),
+      .itp_oc_valid (itp_port_oc_valid),
+      .itp_oc_ind   (itp_port_oc_ind),
+      .itp_oc_misp  (itp_port_oc_misp),
+      .itp_oc_target(itp_port_oc_target),
       .apb_psel     (itp_apb_psel),
       .apb_penable  (itp_apb_penable),
       .apb_pwrite   (itp_apb_pwrite),
@@ -358,13 +374,13 @@ module tb_top;
       .itp_al_ind   (itp_al_ind),
       .itp_al_ovr   (itp_al_ovr),
       .itp_al_target(itp_al_target),
-      .itp_rt_valid (itp_rt_valid),
-      .itp_rt_tid   (itp_rt_tid),
-      .itp_rt_handle(itp_rt_handle),
-      .itp_oc_valid (itp_oc_valid),
-      .itp_oc_ind   (itp_oc_ind),
-      .itp_oc_misp  (itp_oc_misp),
-      .itp_oc_target(itp_oc_target),
+      .itp_rt_valid (itp_port_rt_valid),
+      .itp_rt_tid   (itp_port_rt_tid),
+      .itp_rt_handle(itp_port_rt_handle),
+      .itp_oc_valid (itp_port_oc_valid),
+      .itp_oc_ind   (itp_port_oc_ind),
+      .itp_oc_misp  (itp_port_oc_misp),
+      .itp_oc_target(itp_port_oc_target),
       .apb_psel     (itp_apb_psel),
       .apb_penable  (itp_apb_penable),
       .apb_pwrite   (itp_apb_pwrite),
@@ -679,6 +695,22 @@ module tb_top;
   int     itp_forced_left;
   longint itp_forced_last = -1000;
 
+  // Allocations and retires of one handle in one cycle. A record is armed by an allocation with a
+  // valid lookup and disarmed by a retire, and a met record waits for the next retire of its handle.
+  int     itp_meet_permille;
+  bit     meet_oc_due[2];
+  int     meet_oc_tid;
+  int     meet_tid_due[2];
+  bit     handle_armed[64];
+  bit     handle_met[64];
+  longint meet_check_cycle[4];
+  bit     meet_check_record[4];
+  bit     meet_check_kept[4];
+  int     meet_check_handle[4];
+  longint itp_meets;
+  longint itp_meet_stale;
+  longint itp_meet_kept;
+
   // Reset in mid-traffic. Lookups that hit before the reset are kept, and after it the testbench
   // repeats the ones whose rows the initialization sweep has not cleared yet.
   typedef struct {
@@ -899,6 +931,12 @@ module tb_top;
     rt_valid_delay = '{0, 0};
     retire_valid_last = 0;
     itp_en_clear_cycle = -1;
+    meet_oc_due = '{0, 0};
+    foreach (handle_armed[h]) begin
+      handle_armed[h] = 0;
+      handle_met[h] = 0;
+    end
+    foreach (meet_check_cycle[i]) meet_check_cycle[i] = -1;
   endfunction
 
   // The model starts from reset, with its predictor cut off from the BPU under +no_itp
@@ -1030,6 +1068,7 @@ module tb_top;
     rt_handle = retire_now.handle[5:0];
     rt_count = retire_now.count[4:0];
     inject_sweep_lookup();
+    drive_meet();
     if (!idle_zero) drive_idle_payloads();
     if (!idle_zero && !apb_busy && !apb_psel) apb_idle_payload();
     if (!idle_zero && !itp_apb_busy && !itp_apb_psel) apb_idle_payload(1);
@@ -1081,6 +1120,30 @@ module tb_top;
         return;
       end
     end
+  endfunction
+
+  // In a cycle in which the BPU allocates and exports no retire, the testbench can retire the
+  // allocated handle at the predictor's ports itself, with an outcome two cycles later. The BPU
+  // has no outcome export then, because it had no retire export. The outcome is an indirect
+  // misprediction, so a training that found a record would attempt an allocation.
+  function automatic void drive_meet();
+    meet_oc_valid = meet_oc_due[1];
+    meet_oc_tid = meet_tid_due[1];
+    meet_oc_ind = meet_oc_valid;
+    meet_oc_misp = meet_oc_valid;
+    meet_oc_target = meet_oc_valid ? 47'(rng.next() | 64'h10) : 47'b0;
+    meet_oc_due[1] = meet_oc_due[0];
+    meet_tid_due[1] = meet_tid_due[0];
+
+    meet_rt_valid = 0;
+    if (itp_meet_permille > 0 && !itp_off && rst_n === 1'b1 && itp_ready && itp_al_valid && !itp_rt_valid &&
+        rng.chance(itp_meet_permille)) begin
+      meet_rt_valid = 1;
+      meet_rt_tid = itp_al_tid;
+      meet_rt_handle = itp_al_handle;
+    end
+    meet_oc_due[0] = meet_rt_valid;
+    meet_tid_due[0] = int'(meet_rt_tid);
   endfunction
 
   // Idle payloads get fresh values in every cycle, from a generator of their own so that the
@@ -1672,6 +1735,10 @@ module tb_top;
       itp_increment[3*tid] += itp_oc_ind;
       itp_increment[3*tid+1] += itp_oc_misp;
     end
+    if (meet_oc_valid) begin
+      itp_increment[3*meet_oc_tid] += meet_oc_ind;
+      itp_increment[3*meet_oc_tid+1] += meet_oc_misp;
+    end
     if (itp_al_valid && itp_al_ind && itp_hit) itp_increment[3*int'(itp_al_tid)+2]++;
     if (itp_al_valid && itp_al_ovr) itp_increment[12]++;
     if (itp_mon_pkt_drop) begin
@@ -1692,6 +1759,56 @@ module tb_top;
     retire_valid_last = retire_now.valid && !retire_now.erroneous && bpu_ready;
     retire_tid_last = retire_now.tid;
     retire_handle_last = retire_now.handle;
+  endfunction
+
+  // Trainings at the predictor's ports against its model and the rule for an allocation and a
+  // retire of one handle in one cycle: the record is written and stays valid, and the training
+  // finds no record. The next retire of the handle then trains the met record.
+  function automatic void itp_meet_observe();
+    int          slot = int'(cycle % 4);
+    int          due = int'((cycle + 2) % 4);
+    int          training;
+    int          handle;
+    bit          met;
+    itp_expect_t looked = itp_expect_ring[(cycle - 2) % Ring];
+
+    if (!itp_off) begin
+      training = hcm_itp_training();
+      if (itp_mon_train_valid != training[0] || (training[0] && itp_mon_train_rec_valid != training[1]))
+        fail($sformatf("predictor training %0d with record %0d, model has %0d with record %0d",
+                       itp_mon_train_valid, itp_mon_train_rec_valid, training[0], training[1]));
+    end
+
+    if (meet_check_cycle[slot] == cycle) begin
+      if (!itp_mon_train_valid || itp_mon_train_rec_valid != meet_check_record[slot])
+        fail($sformatf("training of handle %0d %0s, expected %0s", meet_check_handle[slot],
+                       !itp_mon_train_valid ? "missing" : itp_mon_train_rec_valid ? "with a record" : "without a record",
+                       meet_check_record[slot] ? "the record of its met allocation" : "no record after the meeting"));
+      if (meet_check_kept[slot]) itp_meet_kept++;
+      meet_check_cycle[slot] = -1;
+    end
+    if (!itp_ready) return;
+
+    met = itp_al_valid && itp_port_rt_valid && itp_al_handle == itp_port_rt_handle;
+    if (itp_port_rt_valid) begin
+      handle = int'(itp_port_rt_handle);
+      if (met) begin
+        itp_meets++;
+        if (handle_armed[handle]) itp_meet_stale++;
+      end
+      if (met || handle_met[handle]) begin
+        meet_check_cycle[due] = cycle + 2;
+        meet_check_record[due] = !met && handle_armed[handle];
+        meet_check_kept[due] = !met && handle_armed[handle];
+        meet_check_handle[due] = handle;
+      end
+      handle_armed[handle] = 0;
+      handle_met[handle] = 0;
+    end
+    if (itp_al_valid) begin
+      handle_armed[itp_al_handle] = looked.cycle == cycle - 2 && looked.valid;
+      handle_met[itp_al_handle] = met;
+    end
   endfunction
 
   // s1 block of a grant from the BTB and bimodal shadows. A return predicted from the stack has no
@@ -1918,6 +2035,15 @@ module tb_top;
     if (ft_valid && ft_hold[ft_tid]) fail($sformatf("ft_valid for thread %0d while its hold bit is set", ft_tid));
 
     check_model(hcm_cycle(cycle), "cycle start");
+    if (meet_rt_valid) begin
+      if (itp_rt_valid) fail($sformatf("testbench retire of handle %0d over a retire export", meet_rt_handle));
+      check_model(hcm_itp_port_retire(int'(meet_rt_tid), int'(meet_rt_handle)), "testbench retire");
+    end
+    if (meet_oc_valid) begin
+      if (itp_oc_valid) fail("testbench outcome over an outcome export");
+      check_model(hcm_itp_port_outcome(int'(meet_oc_ind), int'(meet_oc_misp), longint'({meet_oc_target, 1'b0})),
+                  "testbench outcome");
+    end
 
     // Use-alternate counters as the s2 stage reads them in this cycle
     for (int t = 0; t < 4; t++)
@@ -2062,6 +2188,7 @@ module tb_top;
     itp_expect_lookup(itp_lookup_enable);
     itp_table_writes();
     itp_observe();
+    itp_meet_observe();
     if (itp_en_clear_cycle >= 0 && cycle >= itp_en_clear_cycle + 3 && itp_hit)
       fail($sformatf("itp_hit high with CTRL.EN clear since cycle %0d", itp_en_clear_cycle));
     if (verbose && (itp_mon_lookup_valid || itp_hit || itp_al_valid || itp_rt_valid || itp_oc_valid ||
@@ -2892,6 +3019,9 @@ module tb_top;
 
     $display("predictor: hits %0d, allocations %0d, aging sweeps %0d (longest %0d cycles), dropped packets %0d",
              itp_hits_seen, itp_allocations, itp_sweeps_done, itp_sweep_longest, itp_counter_value[15]);
+    if (itp_meet_permille > 0)
+      $display("predictor meetings of an allocation and a retire %0d, on a valid record %0d, met records trained later %0d",
+               itp_meets, itp_meet_stale, itp_meet_kept);
     require("need_itp_hits", itp_hits_seen, "predictor hits");
     require("need_itp_reuse", itp_fast_reuse, "handles allocated again in the cycle after their retire export");
     require("need_itp_reset_overrides", itp_reset_overrides, "indirect overrides in flight at the reset");
@@ -2914,6 +3044,9 @@ module tb_top;
     require("need_itp_call_returns", backend.ind_call_returns,
             "returns after an indirect call that the predictor overrode");
     require("need_itp_drops", itp_drops, "predictor packets dropped");
+    require("need_itp_meets", itp_meets, "allocations and retires of one handle in one cycle");
+    require("need_itp_meet_stale", itp_meet_stale, "allocation and retire meetings on a record still valid");
+    require("need_itp_meet_kept", itp_meet_kept, "met records trained by the next retire of their handle");
     require("need_itp_en_masked", itp_en_masked, "predictor hits masked by CTRL.EN");
     require("need_itp_write_meets", itp_write_meets, "predictor counter writes that met an increment");
     require("need_itp_age_busy_reads", itp_age_busy_reads, "predictor STATUS reads with AGE_BUSY set");
@@ -3037,6 +3170,7 @@ module tb_top;
     itp_idle_rng = new(longint'(seed) * 13 + 7);
     itp_off = $test$plusargs("no_itp");
     itp_forced_left = plusarg_int("itp_flush_override", 0);
+    itp_meet_permille = plusarg_int("itp_meet", 0);
     knobs = new();
     read_knobs();
     backend = new(rng, knobs);
