@@ -1065,11 +1065,11 @@ and we did not find why.
      - this tree with the predictor and the k-induction buffer proof,
        clean clone, empty ``HOME``, machine otherwise idle
    * - Eight cores
-     - 14 min 46 s
-     - 450 s
-     - this tree with the predictor port group in the BPU's gate-level
-       testbench, clean clone, empty ``HOME``, with other work of
-       unmeasured load on the machine
+     - 21 min 54 s
+     - 650 s
+     - this tree with the allocation and retire meeting test, clean
+       clone, empty ``HOME``, 294 passed and 3 known failures, with other
+       work of unmeasured load on the machine
    * - Two cores (``taskset -c 0,1``)
      - 115 min 0 s
      - 3,400 s

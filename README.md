@@ -169,8 +169,8 @@ QEMU user mode (`qemu-riscv64`), because Spike is not served here
 | Longest wait of a tagged write of the oldest packet, and of an aging sweep row, while sweeps run | 11 and 11 cycles | the specification's bound, 12 | `make test`, `sweep_wait` |
 | Longest aging sweep, 19 sweeps back to back | 1,041 cycles | the specification's bound, 12,288 | `make test`, `sweep_wait` |
 | Training packets dropped, four threads at full rate | 0 | | `make test`, `throughput` |
-| Top-level tests, bit-exact against the model, predictor attached | 159 passed, 3 known failures (Known issues 1 and 20) | | `make test` (`dv/run_tests.sh`), in `.ci/run` on this tree |
-| Unit tests (hc_ghr, hc_ftq, hc_upd, hc_upd_tage, hc_itp_upd) and model self-test | 10, 15, 23, 17, 16 and 50 passed | | `make test`, in `.ci/run` on this tree |
+| Top-level tests, bit-exact against the model, predictor attached | 160 passed, 3 known failures (Known issues 1 and 20) | | `make test` (`dv/run_tests.sh`), in `.ci/run` on this tree |
+| Unit tests (hc_ghr, hc_ftq, hc_upd, hc_upd_tage, hc_itp_upd) and model self-test | 10, 15, 23, 17, 16 and 52 passed | | `make test`, in `.ci/run` on this tree |
 | RTL line and branch coverage over the top-level tests | 839 of 839 lines, 437 of 438 branches on release 1.0, and 1,134 of 1,134 lines, 571 of 572 branches with the predictor on this tree, every cover point hit | 90% | `make coverage` |
 | Toggle coverage of the eight BPU modules that are mostly continuous logic | 95.2% (hc_upd_tage) to 100% | 90% | `make coverage` |
 | Toggle coverage of the predictor's hash (hc_itp_hash) and compare and select (hc_itp_pred) | 100% and 100% | 90% | `make coverage`, in `.ci/run` on this tree |
@@ -189,7 +189,7 @@ QEMU user mode (`qemu-riscv64`), because Spike is not served here
 | Layout of hc_ras, 4 entries per thread | pass, worst setup +1,120.2 ps and hold +38.8 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
 | Layout of hc_upd, full size | pass, worst setup +249.2 ps and hold +36.7 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
 | Layout of hc_ftq, 40 entries | pass, worst setup +1,107.9 ps and hold +32.7 ps | no DRC, no negative slack | `syn/pnr.sh`, part of `make pnr` |
-| CI run on a clean clone | 28 min 24 s on eight cores on release 1.0 (198 passed, 2 known failures). On this tree 14 min 46 s on eight cores (`make mutants` 450 s) and 115 min 0 s on two (`taskset -c 0,1`, before the faster buffer proof), 291 passed, 0 failed, 3 known failures, every proof, coverage and mutant check passed (Known issue 28) | half an hour on eight cores, below 80 min on two | `.ci/run` (`make ci`) |
+| CI run on a clean clone | 28 min 24 s on eight cores on release 1.0 (198 passed, 2 known failures). On this tree 21 min 54 s on eight cores (`make mutants` 650 s, 294 passed) and 115 min 0 s on two (`taskset -c 0,1`, before the faster buffer proof), 291 passed, 0 failed, 3 known failures, every proof, coverage and mutant check passed (Known issue 28) | half an hour on eight cores, below 80 min on two | `.ci/run` (`make ci`) |
 
 ## Documents
 
