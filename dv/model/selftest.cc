@@ -2535,6 +2535,21 @@ ItpInputs itp_alloc_input(unsigned tid, unsigned handle, uint64_t used) {
   return inputs;
 }
 
+ItpInputs itp_retire_input(unsigned tid, unsigned handle) {
+  ItpInputs inputs;
+  inputs.retire = true;
+  inputs.retire_tid = tid;
+  inputs.retire_handle = handle;
+  return inputs;
+}
+
+ItpInputs itp_outcome_input(bool ind, bool misp, uint64_t target) {
+  ItpInputs inputs;
+  inputs.outcome = true;
+  inputs.outcome_value = ItpOutcome{ind, misp, target};
+  return inputs;
+}
+
 void test_itp_init_gate() {
   ItpModel itp;
   ItpLookup request = itp_request(1, {5, 5, 5, 5, 5}, {1, 2, 3, 4, 5});
@@ -2675,9 +2690,7 @@ void test_itp_meet() {
 
   // t3: no record, so nothing trains and only IND, MISP and NO_RECORD count
   itp.step(4, idle);
-  inputs = idle;
-  inputs.outcome = true;
-  inputs.outcome_value = ItpOutcome{true, true, 0x900};
+  inputs = itp_outcome_input(true, true, 0x900);
   const ItpCycle &untrained = itp.step(5, inputs);
   EXPECT(untrained.train && !untrained.train_record_valid);
   EXPECT(itp.counter(kItpCounterNoRecord) == 1 && itp.counter(0) == 1 && itp.counter(1) == 1);
@@ -2685,15 +2698,10 @@ void test_itp_meet() {
   EXPECT(!itp.step(6, idle).enqueue && itp.buffered() == 0);
 
   // The next retire of handle 12 trains the record of the second lookup
-  inputs = idle;
-  inputs.retire = true;
-  inputs.retire_tid = 0;
-  inputs.retire_handle = 12;
+  inputs = itp_retire_input(0, 12);
   itp.step(10, inputs);
   itp.step(11, idle);
-  inputs = idle;
-  inputs.outcome = true;
-  inputs.outcome_value = ItpOutcome{true, true, 0x900};
+  inputs = itp_outcome_input(true, true, 0x900);
   const ItpCycle &trained = itp.step(12, inputs);
   EXPECT(trained.train && trained.train_record_valid && !itp.record_valid(12));
   EXPECT(itp.counter(kItpCounterNoRecord) == 1 && itp.counter(kItpCounterAllocs) == 1);
